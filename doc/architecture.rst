@@ -1,0 +1,185 @@
+Architecture
+============
+
+The receive path is a fixed-latency pipeline. Every beat is written into a
+delay line and leaves exactly 1,024 cycles after it was accepted, while the
+decoders work on a copy and post their results into a descriptor queue that the
+output stage reads just before the codeword leaves. The transmit path is a
+systematic encoder that solves the parity symbols as erasures. Both paths and the
+APB4 register block run on ``clk``.
+
+.. code-block:: text
+
+   s_axis_rx -> crs_rx_front -+-> crs_delay_buffer ---------------> crs_rx_out -> m_axis_rx
+                              |                                       ^
+                              +-> crs_syndrome -> crs_bm ->           |
+                              |        crs_chien_forney -> crs_soft_queue
+                              +--------------------(marks)----------^
+   s_axis_tx -> crs_encoder -> m_axis_tx
+   apb ------> crs_regs (profiles, counters, irq)
+
+Conventions
+-----------
+
+Signals between units are named source_destination_meaning. A registered unit
+output ends in ``_q`` and a combinational one in ``_d``. Inside a unit, ``_sN``
+names the value of pipeline stage N. Widths, packed structs and fixed numbers
+live in ``crs_pkg``. Field arithmetic uses the constant functions of
+``crs_gf_pkg``, which take m and the polynomial as arguments, so every table is
+built at elaboration.
+
+Unit latency counts register stages from input to output inclusive: a value
+sampled at edge k by the first stage appears at the output after edge
+k + L − 1 and is sampled by the next unit at edge k + L. The receive path has
+``FRONT_LATENCY`` + ``DELAY_BUF_LATENCY`` + ``OUT_LATENCY`` = 1,024.
+
+Receive front end
+-----------------
+
+``crs_rx_front`` registers the input, applies the framing rules of the interface
+specification, adopts profiles and computes confidences. Its outputs leave
+exactly ``FRONT_LATENCY`` = 4 stages after the input beat was accepted, one row
+per cycle whether a beat was accepted or not.
+
+``front_rx_marks_q`` (``crs_marks_t``) describes the row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``row``
+     - row number, a free-running count of cycles modulo 1,024, also the
+       delay-buffer address of the row
+   * - ``valid``
+     - the row holds an accepted beat
+   * - ``sop``, ``sop_idx``, ``sop_kind``, ``sop_prof``
+     - a codeword opens at ``sop_idx`` under ``sop_prof``
+   * - ``rej``
+     - a rejected strobe; ``sop_idx``, ``sop_kind`` and ``sop_prof.tag`` describe
+       it and ``sop`` is low
+   * - ``eop``, ``eop_idx``, ``eop_kind``, ``eop_prof``
+     - a codeword ends normally at ``eop_idx``; ``eop_prof`` is the profile it
+       adopted at its start
+   * - ``eop_overrun``
+     - the ending header is an overrun and gets no queue entry
+   * - ``eop_entry``, ``eop_start_row``
+     - queue entry allocated to the ending codeword (when not an overrun) and
+       the row of its start
+   * - ``abort``, ``abort_kind``, ``abort_tag``
+     - the codeword open before this row's start was aborted
+
+Queue entries are allocated by the front end in order, one per codeword that
+ends normally and is not an overrun, from an 8-bit counter that ``rst_n``
+clears. ``front_rx_hard_q`` holds the hard symbols, ``front_rx_conf_q`` the
+2-bit symbol confidences, ``front_rx_bitconf_q`` the 2-bit bit confidences and
+``front_rx_second_q`` the second-best symbols (the hard symbol with its
+least-confident bit inverted, the lowest bit index on a tie).
+
+Profile handoff
+---------------
+
+``crs_regs`` drives ``regs_front_prof_q`` and ``regs_enc_prof_q`` with the last
+profile committed to each direction (the reset profile after ``presetn``), and
+pulses ``regs_front_commit_q`` or ``regs_enc_commit_q`` for one cycle in the
+cycle after the commit's APB access, and once in the first cycle after
+``presetn`` is released. Each datapath keeps its own pending register, loaded by
+the pulse, and its own current profile, adopted from the pending register at a
+codeword start or while no codeword is open. After ``rst_n`` a datapath loads
+its current profile from ``regs_*_prof_q`` and clears its pending register
+before its tready rises. Datapaths report ``*_regs_cur_tag_q`` and
+``*_regs_pend_q``.
+
+Flops whose outputs cross between the ``rst_n`` and ``presetn`` domains are
+reset by ``rst_edge_n``, a copy of the domain's reset that asserts and releases
+on a clock edge, so the other domain never sees them change between edges.
+``crs_reset_sync`` produces both copies of each reset.
+
+Hard decode
+-----------
+
+``crs_syndrome`` takes the rows with payload marks and produces the 32 syndromes
+S_i = r(alpha^(FCR+i)) of every payload codeword that ends normally, with the
+context given at its end, exactly ``SYN_LATENCY`` stages after its end row
+(at most ``SYN_LATENCY_MAX``). An abort discards the open codeword. The encoder
+uses the same module.
+
+``crs_bm`` is an inversionless Berlekamp-Massey solver folded into ``STAGES``
+stages of ``ITER_PER_STAGE`` iterations, which accepts one codeword every
+``ITER_PER_STAGE`` cycles. It runs 2t iterations on S_0 to S_{2t-1} and returns
+the error locator Lambda (scaled by a nonzero constant), the evaluator
+Omega = S·Lambda mod x^(2t) with the same scale, and the register length L, at
+a fixed latency of at most ``BM_LATENCY_MAX``.
+
+``crs_chien_forney`` delays the front-end marks by ``HARD_LATENCY`` = 96 cycles
+and replays each payload codeword's rows, evaluating Lambda at the W positions
+of each replayed row and at two polynomials on a split row. The solver result
+that belongs to a replayed start is the oldest waiting one whose ``start_row``
+equals the row, so aborted codewords, which have none, are skipped. The
+location of the symbol at offset j from the codeword's first symbol is
+alpha^(n-1-j) and the error value is X^(1-FCR) Omega(X^-1) / Lambda'(X^-1).
+The codeword fails when L > t, deg Lambda differs from L, the number of roots
+at offsets 0 to n−1 differs from deg Lambda, or an error value or
+Lambda'(X^-1) is zero. The result is written to the codeword's queue entry as a
+``crs_desc_t`` with corrections as offsets from the first symbol, in codeword
+order, within 128 cycles of the codeword's end row.
+
+Delay buffer, soft queue and output
+-----------------------------------
+
+``crs_delay_buffer`` stores every row, valid or not: the hard symbols with a
+32-bit sideband slot holding ``crs_row_side_t``, and in a second array the
+symbol confidences with the same sideband for the Chase engine. Each array
+holds two rows a word and alternates write and read cycles, so each RAM macro
+sees one access a cycle. It returns each row exactly ``DELAY_BUF_LATENCY``
+stages after it was written, with its row number, and presents no valid row
+until rows written after ``rst_n`` arrive.
+
+``crs_soft_queue`` holds one descriptor per allocated entry in a one-port RAM of
+256 words, with per-entry state in flops: live, start row, kind, soft pending,
+merged. Entries are allocated from the front-end marks at the codeword's end,
+written by the hard path, and may be claimed and merged by a soft engine. The
+output stage probes the next entry's live bit and start row, and fetches it; a
+fetch has priority on the RAM, returns the descriptor exactly ``FETCH_LATENCY``
+stages later, frees the entry and locks it against merges. A merge that meets a
+fetched entry, in the same cycle or later, is dropped, and a fetch of an entry
+whose soft work was claimed and never merged reports a timeout.
+
+``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. At a
+start row it fetches the next entry when that entry is live and its start row
+equals the row, and otherwise treats the codeword as one without a decode. It
+tracks the open codeword's tag and kind from its start row, counts the symbol
+offset of each valid row, applies the corrections of the closing and the
+opening codeword by XOR, and builds ``m_axis_rx_tuser``.
+
+Transmit encoder
+----------------
+
+``crs_encoder`` cuts the message stream into k-symbol messages, frames each as
+an n-symbol codeword with zero parity slots, computes its syndromes with a
+``crs_syndrome`` instance, solves the 2t parity symbols at positions 0 to 2t−1
+as erasures with per-t constants computed at elaboration, and inserts them into
+the framed beats after a fixed delay.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Organisation
+     - Wrapper
+   * - hard symbols and sideband
+     - 512 words of two rows of W·m + 32 bits
+     - ``crs_ram_sp``
+   * - symbol confidences and sideband
+     - 512 words of two rows of 2·W + 32 bits
+     - ``crs_ram_sp``
+   * - soft-queue descriptors
+     - 256 words of 512 bits
+     - ``crs_ram_sp``
+
+``crs_ram_sp`` is a one-port RAM with a one-cycle registered read and no write
+mask. Its behavioural model serves simulation. With ``CRS_ASAP7_MACROS``
+defined it tiles ``fakeram7_256x256`` macros.

@@ -1,0 +1,568 @@
+Interface specification
+=======================
+
+Cocos-RSFEC contains a Reed-Solomon encoder for the transmit direction and a
+decoder for the receive direction, both on one clock, with an APB4 register
+block that holds the code profiles. This document specifies what is seen at the
+ports and in the registers. It is the reference from which the transaction-level
+model and the tests are written.
+
+Builds
+------
+
+One RTL source serves both builds through the parameters of ``crs_rsfec_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+     - Meaning
+   * - ``GF_M``
+     - 10
+     - 8
+     - symbol width m in bits
+   * - ``BEAT_SYMS``
+     - 48
+     - 16
+     - symbols per beat W
+   * - ``N_MAX``
+     - 1023
+     - 255
+     - longest payload codeword
+   * - ``ETA_MAX``
+     - 5
+     - 4
+     - largest number of Chase least-reliable symbols
+   * - ``GF_POLY``
+     - 0x409
+     - 0x11D
+     - primitive polynomial of GF(2^m), bit i the coefficient of x^i
+   * - ``FCR``
+     - 1
+     - 1
+     - exponent b of the first generator root
+   * - ``RESET_N``, ``RESET_K``, ``RESET_TAG``
+     - 544, 514, 0
+     - 255, 223, 0
+     - reset profile
+
+The default polynomials are the ones that ``galois.primitive_poly(2, m)``
+returns. Any primitive polynomial and any ``FCR`` may be given at build time.
+Every profile has at most ``PAR_MAX`` = 32 parity symbols (t at most 16).
+
+Code definition
+---------------
+
+Field elements are m-bit vectors in the polynomial basis, with bit i the
+coefficient of x^i, and the primitive element alpha is x. A codeword of length n
+is sent as symbols c_0 to c_{n-1} in time order, and symbol c_j is the
+coefficient of x^(n-1-j) of the codeword polynomial. The generator polynomial of
+a profile with t is the product of (x + alpha^(FCR+i)) for i from 0 to 2t-1. The
+encoder is systematic: the first k symbols are the message, the last 2t symbols
+are the remainder of m(x) x^(2t) divided by g(x). This is the convention of
+``galois.ReedSolomon(n, k, c=FCR)`` on the field built from ``GF_POLY``.
+
+A profile with n below 2^m - 1 is a shortened code. The hard decoder returns the
+unique codeword of the shortened code within t symbol errors of the received
+word, when one exists, and reports a failure otherwise. A failure is never a
+wrong codeword: a received word that lies within t errors of a word of the
+full-length code that is not a word of the shortened code (an error location
+at or beyond n) is a failure.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - datapath reset, asynchronous assertion, active low
+   * - ``presetn``
+     - in
+     - 1
+     - register-block reset, asynchronous assertion, active low
+   * - ``s_axis_rx_tvalid``, ``s_axis_rx_tready``
+     - in, out
+     - 1
+     - receive input handshake
+   * - ``s_axis_rx_tdata``
+     - in
+     - W·m·4
+     - hard bits and reliabilities
+   * - ``s_axis_rx_tuser``
+     - in
+     - 8
+     - start strobe, start index and kind
+   * - ``m_axis_rx_tvalid``
+     - out
+     - 1
+     - receive output valid, no tready
+   * - ``m_axis_rx_tdata``
+     - out
+     - W·m
+     - corrected symbols
+   * - ``m_axis_rx_tuser``
+     - out
+     - 58
+     - marks and codeword status
+   * - ``s_axis_tx_tvalid``, ``s_axis_tx_tready``
+     - in, out
+     - 1
+     - transmit input handshake
+   * - ``s_axis_tx_tdata``
+     - in
+     - W·m
+     - message symbols
+   * - ``m_axis_tx_tvalid``, ``m_axis_tx_tready``
+     - out, in
+     - 1
+     - transmit output handshake
+   * - ``m_axis_tx_tdata``
+     - out
+     - W·m
+     - codeword symbols
+   * - ``m_axis_tx_tuser``
+     - out
+     - 15
+     - start mark, index and profile tag
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 14
+     - byte address
+   * - ``apb_pwdata``, ``apb_prdata``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 4, 3
+     - byte strobes, protection (ignored)
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1
+     - APB4 completion and error
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, active high
+
+All AXI4-Stream ports follow the AXI4-Stream rules: a transfer happens at a
+rising edge of ``clk`` where tvalid and tready are both high, and a source keeps
+tvalid and its data stable until the transfer. In every data bus, symbol j of a
+beat occupies bits [j·m + m - 1 : j·m] and symbol 0 is the first in time.
+
+Receive input
+~~~~~~~~~~~~~
+
+``s_axis_rx_tdata`` bits [W·m - 1 : 0] hold the hard symbols. Bits
+[W·m + 3·(j·m + i) + 2 : W·m + 3·(j·m + i)] hold the 3-bit quantizer level of
+bit i of symbol j, from 0 to 7. The level only sets the bit's confidence; the
+hard bit is taken as given.
+
+.. list-table:: Bit confidence from the quantizer level
+   :header-rows: 1
+
+   * - Level
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - Confidence
+     - 3
+     - 2
+     - 1
+     - 0
+     - 0
+     - 1
+     - 2
+     - 3
+
+The confidence of a symbol is the minimum of the confidences of its m bits.
+
+.. list-table:: ``s_axis_rx_tuser``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``sop``
+     - a codeword starts in this beat (the start strobe)
+   * - 6:1
+     - ``sop_idx``
+     - index of the codeword's first symbol in the beat
+   * - 7
+     - ``kind``
+     - 0 payload, 1 header
+
+``sop_idx`` and ``kind`` are ignored when ``sop`` is low. ``s_axis_rx_tready``
+is low while the datapath is in reset and for at most four cycles after
+``rst_n`` is released, and high at every other time. The receive input is
+never backpressured in operation.
+
+Receive framing
+~~~~~~~~~~~~~~~
+
+Framing follows the start strobes and the profile of each codeword. Only
+accepted beats carry symbols, and a cycle without a transfer is an idle cycle.
+
+* A payload codeword opens at the strobe's symbol and contains the next n
+  symbols of accepted beats, where n is the profile that the codeword adopted
+  (see Profiles). It may straddle beats, and a beat can hold the end of one
+  codeword and the start of the next.
+* A header codeword must start at symbol 0. Header decoding needs a valid H bank
+  (see Header codes).
+* A payload start strobe with ``sop_idx`` at or above W is rejected.
+* Symbols outside every codeword pass through unchanged.
+
+The following are framing errors. A codeword closed by a framing error is
+aborted: it is released uncorrected, it gets no decode, and the ``abort`` mark
+of the output beat that closes it carries its tag and kind.
+
+* A start strobe while a codeword is open aborts the open codeword in the
+  strobe's beat. Symbols of that beat before ``sop_idx`` belong to the aborted
+  codeword.
+* A codeword that sees more than ``CW_GAP_MAX`` = 8 idle cycles between its
+  strobe and its last symbol is aborted in its ninth idle cycle. That cycle
+  leaves the output as a beat with ``nodata`` set.
+* A header strobe that is not at symbol 0, a strobe with ``sop_idx`` of W or
+  more, or a header strobe under a profile whose H bank is none or not valid is
+  rejected: it opens no codeword, and its output beat has ``rej`` set, with the
+  strobe's index, kind and the adopted profile's tag in the ``sop_*`` fields.
+  A rejected strobe still aborts a codeword that is open.
+
+A header whose last beat comes fewer than ``CW_MIN_CYCLES`` = 11 cycles after
+the last beat of the previous header that was taken for decoding is an
+overrun. It closes normally, is released as received, and its status has
+``overrun`` set. Payload codewords cannot overrun, because a profile has n of
+at least 11·W.
+
+Receive output
+~~~~~~~~~~~~~~
+
+Every accepted beat leaves ``m_axis_rx`` exactly 1,024 cycles after it was
+accepted: a beat accepted at rising edge k is sampled by the consumer at rising
+edge k + 1024, in the same order, with ``m_axis_rx_tvalid`` high. An idle cycle
+leaves as a cycle with ``m_axis_rx_tvalid`` low, except when it aborts a
+codeword, in which case it leaves as a beat with ``nodata`` set and all data
+bits zero. Corrections are applied to the symbols of the codeword in place.
+
+.. list-table:: ``m_axis_rx_tuser``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``nodata``
+     - beat holds no symbols (an idle cycle that aborts a codeword)
+   * - 1
+     - ``sop``
+     - a codeword starts in this beat
+   * - 2
+     - ``rej``
+     - a start strobe in this beat was rejected
+   * - 8:3
+     - ``sop_idx``
+     - first symbol of the started codeword, or the rejected strobe's index
+   * - 9
+     - ``sop_kind``
+     - kind of the started codeword or rejected strobe
+   * - 17:10
+     - ``sop_tag``
+     - profile tag of the started codeword or rejected strobe
+   * - 18
+     - ``abort``
+     - a codeword was aborted in this beat
+   * - 19
+     - ``abort_kind``
+     - kind of the aborted codeword
+   * - 27:20
+     - ``abort_tag``
+     - profile tag of the aborted codeword
+   * - 28
+     - ``eop``
+     - a codeword ends in this beat, with its status in bits 57:36
+   * - 34:29
+     - ``eop_idx``
+     - last symbol of the ending codeword
+   * - 35
+     - ``eop_kind``
+     - kind of the ending codeword
+   * - 43:36
+     - ``eop_tag``
+     - profile tag under which the ending codeword was decoded
+   * - 52:44
+     - ``corr_cnt``
+     - number of symbols (payload) or bits (header) changed
+   * - 53
+     - ``uncorr``
+     - decoding failed, the codeword is released as received
+   * - 54
+     - ``rescued``
+     - hard decoding failed and a soft decoder corrected the codeword
+   * - 55
+     - ``timeout``
+     - a soft decode was due and missed its window, the hard result is
+       released
+   * - 56
+     - ``lowconf``
+     - header result is the best path found without passing the decision rule
+   * - 57
+     - ``overrun``
+     - header overrun, released as received
+
+Fields of a mark are zero when the mark is low. A beat holds at most one start
+(``sop`` or ``rej``), at most one ``eop`` and at most one ``abort``. When a beat
+has both ``eop`` and ``sop``, the end belongs to the older codeword if
+``eop_idx`` is below ``sop_idx`` and to the codeword started in the beat
+otherwise (a header that fits in one beat). An ``abort`` always belongs to the
+codeword that was open before the beat's start.
+
+For a payload codeword that ends normally, exactly one of these holds: the
+status shows ``uncorr`` and the symbols are as received; or the released
+symbols are a codeword of the profile and ``corr_cnt`` counts the symbols that
+differ from the received ones. Every output is therefore a codeword or is
+flagged.
+
+Transmit direction
+~~~~~~~~~~~~~~~~~~
+
+``s_axis_tx`` carries the message symbols packed, W a beat, with no framing
+marks. The encoder cuts the stream into messages of k symbols by count, in the
+profile that each message adopted, and sends each as an n-symbol codeword.
+Codewords on ``m_axis_tx`` are packed back to back, so a codeword can start at
+any symbol of a beat and straddle beats. Every ``m_axis_tx`` beat is full: a beat
+leaves once all its W symbols are known, which at the end of traffic means that
+the tail of the last codeword waits for the next message.
+
+.. list-table:: ``m_axis_tx_tuser``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``sop``
+     - a codeword starts in this beat
+   * - 6:1
+     - ``sop_idx``
+     - index of its first symbol
+   * - 14:7
+     - ``tag``
+     - profile tag of that codeword, zero when ``sop`` is low
+
+``s_axis_tx_tready`` is low while parity symbols fill the output, while
+``m_axis_tx_tready`` holds the output, and during reset. The encoder never drops
+or repeats a symbol under backpressure, and sustains W output symbols a cycle
+for every profile when ``m_axis_tx_tready`` stays high.
+
+Profiles
+--------
+
+A profile is the set (n, k, t, eta, soft enable, H bank, tag). Software writes
+the shadow profile and then the ``COMMIT`` register. A commit is refused with
+PSLVERR, and changes nothing, unless all of these hold:
+
+* 1 ≤ t ≤ 16 and n − k = 2t;
+* 11·W ≤ n ≤ ``N_MAX`` (528 to 1,023 on the large build, 176 to 255 on the
+  small one);
+* eta ≤ ``ETA_MAX``;
+* the H bank is none, or names a bank whose descriptor is valid.
+
+A valid commit copies the shadow into the pending profile of each direction
+that it names, replacing a pending profile that no codeword has adopted yet.
+The shadow can be written again at once. Each direction adopts its pending
+profile:
+
+* at the next codeword start: on the receive side, the codeword whose start
+  strobe is accepted at edge c + 1 or later, where the commit's APB access
+  completes at edge c; on the transmit side, the message whose first symbol is
+  accepted at edge c + 1 or later;
+* or, while no codeword is open, within two cycles of the commit.
+
+A codeword keeps its profile from its start to its release, whatever commits
+follow. The profile tag of every codeword appears at its start and end in
+``m_axis_rx_tuser`` and at its start in ``m_axis_tx_tuser``, and ``STATUS``
+shows the current tag of each direction. A rejected strobe reports the tag of
+the profile current at the strobe.
+
+Header codes
+------------
+
+Header codewords are decoded by the header sequential decoder from the H bank
+that the codeword's profile names. The H banks and the header decoder are not
+part of this release. No bank is ever valid, so a commit that names a bank is
+refused and every header strobe is rejected.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. Transfers complete
+with no wait state. ``PSTRB`` selects the bytes written. An access to an address
+not in the map completes with PSLVERR, reads zero and writes nothing. A write to
+a read-only register is ignored without error. ``PPROT`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:16] 0xC5EC, [15:8] m, [7:0] W
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [9:0] ``N_MAX``, [14:12] ``ETA_MAX``, [21:16] ``PAR_MAX``
+   * - 0x010
+     - ``PROF_NK``
+     - RW
+     - [9:0] n, [25:16] k
+   * - 0x014
+     - ``PROF_CTL``
+     - RW
+     - [4:0] t, [10:8] eta, [12] soft enable, [17:16] H bank (0 none, 1 bank 0,
+       2 bank 1), [31:24] tag
+   * - 0x018
+     - ``COMMIT``
+     - WO
+     - [0] commit to the receive side, [1] commit to the transmit side
+   * - 0x01C
+     - ``STATUS``
+     - RO
+     - [7:0] receive current tag, [15:8] transmit current tag, [16] receive
+       pending, [17] transmit pending, [18] bank 0 valid, [19] bank 1 valid
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] uncorrectable, [1] soft timeout, [2] framing, [3] overrun
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - [3:0] enables, same bit order as ``IRQ_STATUS``
+   * - 0x030
+     - ``CNT_CW``
+     - RO
+     - codewords released with ``eop``
+   * - 0x034
+     - ``CNT_CORR``
+     - RO
+     - corrected symbols (sum of ``corr_cnt`` of payload codewords)
+   * - 0x038
+     - ``CNT_RESCUE``
+     - RO
+     - codewords with ``rescued``
+   * - 0x03C
+     - ``CNT_TIMEOUT``
+     - RO
+     - codewords with ``timeout``
+   * - 0x040
+     - ``CNT_FAIL``
+     - RO
+     - codewords with ``uncorr``
+   * - 0x044
+     - ``CNT_FRAMING``
+     - RO
+     - framing errors (each ``abort`` and each ``rej``)
+   * - 0x048
+     - ``CNT_OVERRUN``
+     - RO
+     - codewords with ``overrun``
+   * - 0x04C
+     - ``CNT_CLEAR``
+     - WO
+     - bit i clears the counter at 0x030 + 4·i
+   * - 0x1000 to 0x1FFF
+     - H bank 0
+     - RW
+     - reserved for the header decoder, PSLVERR in this release
+   * - 0x2000 to 0x2FFF
+     - H bank 1
+     - RW
+     - reserved for the header decoder, PSLVERR in this release
+
+Reset values are zero except the shadow profile and both current profiles, which
+reset to the reset profile (hbank none, soft off, eta 0, t = (n − k)/2).
+``COMMIT`` and ``CNT_CLEAR`` read as zero.
+
+Counters are 32 bits and saturate at 2^32 − 1. They count at release, from the
+``m_axis_rx`` beat that carries the event, and a beat can add to several
+counters (an ``abort`` and an ``eop`` in one beat count as one framing error and
+one codeword). When a clear and an event meet in one cycle, the counter takes
+the event's increment as if the clear came first, so no event is lost. A read in
+the cycle of an event returns the value before the event.
+
+``IRQ_STATUS`` bits are set by events at release: uncorrectable by ``uncorr``,
+soft timeout by ``timeout``, framing by ``abort`` or ``rej``, overrun by
+``overrun``. A write of one clears a bit, but an event in the same cycle keeps
+it set. ``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are
+both set.
+
+Resets
+------
+
+Both resets assert asynchronously and are released inside the block on a clock
+edge.
+
+``rst_n`` resets both datapaths. Codewords in flight are discarded, soft work is
+abandoned, and the receive output stays low from the assertion until the first
+beat accepted after the release reaches it. Both input treadies are low during
+the reset. After the release each datapath takes the last committed profile of
+its direction (the reset profile if none was committed) as its current profile,
+before its tready rises. Registers, pending commits and counters survive
+``rst_n``.
+
+``presetn`` resets the register block alone. The shadow profile returns to the
+reset profile, counters and interrupt status clear, and ``apb_pready`` is low
+from the assertion until the register block leaves reset, so no transfer is
+accepted meanwhile. Both datapaths keep running. Codewords in flight keep their
+profiles, and each direction adopts the reset profile at its next codeword
+boundary as if it had been committed at the release. Events released while the
+register block is in reset are not counted.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - A commit and a start strobe accepted at the same edge
+     - the strobe's codeword keeps the previous profile
+   * - Two commits before a codeword starts
+     - the later one is adopted, the earlier is never carried
+   * - A commit while the other direction holds an unadopted pending profile
+     - each named direction's pending profile is replaced
+   * - A counter clear and an event in one cycle
+     - the counter equals the event's increment
+   * - A counter read and an event in one cycle
+     - the read returns the value before the event
+   * - An ``IRQ_STATUS`` clear and an event on the same bit in one cycle
+     - the bit stays set
+   * - An APB access while ``presetn`` is asserted
+     - not accepted, ``apb_pready`` stays low

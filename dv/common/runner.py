@@ -1,0 +1,68 @@
+"""Build and run cocotb benches on Verilator."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build" / "sim"
+
+LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1)
+SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
+
+
+def filelist(name):
+    """Source paths of a .f file list, relative lines taken from the repository root."""
+    paths = []
+    for line in (ROOT / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            paths += filelist(line[3:].strip())
+        else:
+            paths.append(ROOT / line)
+    return paths
+
+
+def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, testcase=None,
+        seed=1, extra_env=None, build_args=None):
+    """Build (when stale) and run one cocotb module, failing on any failed test."""
+    runner = get_runner("verilator")
+    build_dir = BUILD / build_name
+    args = [
+        "--assert",
+        "-Wno-fatal",
+        "-Wno-lint",
+        "-Wno-style",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-O2",
+    ] + list(build_args or [])
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_args=args,
+        build_dir=str(build_dir),
+        timescale=("1ns", "1ps"),
+    )
+    env = {
+        "PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir), os.environ.get("PYTHONPATH", "")]),
+    }
+    env.update(extra_env or {})
+    results_xml = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        testcase=testcase,
+        build_dir=str(build_dir),
+        test_dir=str(build_dir),
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+    )
+    total, failed = get_results(Path(results_xml))
+    assert total > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"

@@ -1,0 +1,177 @@
+package crs_pkg;
+
+  // widths shared by both builds
+  localparam int unsigned SYM_W_MAX = 10;
+  localparam int unsigned N_W = 10;
+  localparam int unsigned T_MAX = 16;
+  localparam int unsigned PAR_MAX = 32;
+  localparam int unsigned T_W = 5;
+  localparam int unsigned ETA_W = 3;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned IDX_W = 6;
+  localparam int unsigned ROW_W = 10;
+  localparam int unsigned CONF_W = 2;
+  localparam int unsigned REL_W = 3;
+  localparam int unsigned CNT_W = 9;
+
+  // framing and timing
+  localparam int unsigned DELAY_CYCLES = 1024;
+  localparam int unsigned CW_MIN_CYCLES = 11;
+  localparam int unsigned CW_GAP_MAX = 8;
+  localparam int unsigned HARD_LATENCY = 96;
+  localparam int unsigned SYN_LATENCY_MAX = 8;
+  localparam int unsigned BM_LATENCY_MAX = 44;
+
+  // register stages of each receive unit, input to output inclusive
+  localparam int unsigned FRONT_LATENCY = 4;
+  localparam int unsigned OUT_LATENCY = 8;
+  localparam int unsigned DELAY_BUF_LATENCY = DELAY_CYCLES - FRONT_LATENCY - OUT_LATENCY;
+  localparam int unsigned FETCH_LATENCY = 3;
+
+  // soft queue
+  localparam int unsigned QUEUE_DEPTH = 256;
+  localparam int unsigned QIDX_W = 8;
+  localparam int unsigned ETA_MAX_ALL = 5;
+  localparam int unsigned CORR_MAX = T_MAX + ETA_MAX_ALL;
+  localparam int unsigned CORR_CNT_W = 5;
+  localparam int unsigned DESC_W = 512;
+
+  // header codes
+  localparam int unsigned HDR_ROWS_MAX = 24;
+  localparam int unsigned HDR_BITS_MAX = 384;
+  localparam int unsigned HDR_SEQ_MAX = 16;
+  localparam int unsigned HDR_EXT_LIMIT = 4096;
+
+  // register block
+  localparam int unsigned APB_ADDR_W = 14;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef enum logic {
+    KIND_PAYLOAD = 1'b0,
+    KIND_HEADER  = 1'b1
+  } crs_kind_e;
+
+  typedef enum logic [1:0] {
+    HBANK_NONE = 2'd0,
+    HBANK_0    = 2'd1,
+    HBANK_1    = 2'd2
+  } crs_hbank_e;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    crs_hbank_e       hbank;
+    logic             soft_en;
+    logic [ETA_W-1:0] eta;
+    logic [T_W-1:0]   t;
+    logic [N_W-1:0]   k;
+    logic [N_W-1:0]   n;
+  } crs_profile_t;
+
+  // per-beat framing marks from the front end to every receive unit
+  typedef struct packed {
+    logic [ROW_W-1:0]  row;
+    logic              valid;
+    logic              sop;
+    logic              rej;
+    logic [IDX_W-1:0]  sop_idx;
+    crs_kind_e         sop_kind;
+    crs_profile_t      sop_prof;
+    logic              eop;
+    logic [IDX_W-1:0]  eop_idx;
+    crs_kind_e         eop_kind;
+    logic              eop_overrun;
+    logic [QIDX_W-1:0] eop_entry;
+    logic [ROW_W-1:0]  eop_start_row;
+    crs_profile_t      eop_prof;
+    logic              abort;
+    crs_kind_e         abort_kind;
+    logic [TAG_W-1:0]  abort_tag;
+  } crs_marks_t;
+
+  // delay-buffer sideband, one per row
+  typedef struct packed {
+    logic             valid;
+    logic             sop;
+    logic             rej;
+    logic [IDX_W-1:0] sop_idx;
+    crs_kind_e        sop_kind;
+    logic [TAG_W-1:0] sop_tag;
+    logic             eop;
+    logic [IDX_W-1:0] eop_idx;
+    logic             eop_overrun;
+    logic             abort;
+  } crs_row_side_t;
+
+  localparam int unsigned ROW_SIDE_W = $bits(crs_row_side_t);
+  localparam int unsigned ROW_SIDE_SLOT_W = 32;
+
+  // context carried with a payload codeword through the hard path
+  typedef struct packed {
+    crs_profile_t      prof;
+    logic [QIDX_W-1:0] entry;
+    logic [ROW_W-1:0]  start_row;
+  } crs_hard_ctx_t;
+
+  typedef struct packed {
+    logic [N_W-1:0]       offset;
+    logic [SYM_W_MAX-1:0] value;
+  } crs_corr_t;
+
+  // soft-queue descriptor word
+  typedef struct packed {
+    crs_profile_t             prof;
+    logic                     fail;
+    logic                     rescued;
+    logic                     lowconf;
+    logic [CORR_CNT_W-1:0]    ncorr;
+    crs_corr_t [CORR_MAX-1:0] corr;
+  } crs_desc_t;
+
+  localparam int unsigned DESC_USED_W = $bits(crs_desc_t);
+
+  // receive output tuser, also the counter event
+  typedef struct packed {
+    logic             overrun;
+    logic             lowconf;
+    logic             timeout;
+    logic             rescued;
+    logic             uncorr;
+    logic [CNT_W-1:0] corr_cnt;
+    logic [TAG_W-1:0] eop_tag;
+    crs_kind_e        eop_kind;
+    logic [IDX_W-1:0] eop_idx;
+    logic             eop;
+    logic [TAG_W-1:0] abort_tag;
+    crs_kind_e        abort_kind;
+    logic             abort;
+    logic [TAG_W-1:0] sop_tag;
+    crs_kind_e        sop_kind;
+    logic [IDX_W-1:0] sop_idx;
+    logic             rej;
+    logic             sop;
+    logic             nodata;
+  } crs_rx_tuser_t;
+
+  typedef struct packed {
+    crs_kind_e        kind;
+    logic [IDX_W-1:0] sop_idx;
+    logic             sop;
+  } crs_rx_in_tuser_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [IDX_W-1:0] sop_idx;
+    logic             sop;
+  } crs_tx_tuser_t;
+
+  localparam int unsigned RX_IN_USER_W = $bits(crs_rx_in_tuser_t);
+  localparam int unsigned RX_OUT_USER_W = $bits(crs_rx_tuser_t);
+  localparam int unsigned TX_OUT_USER_W = $bits(crs_tx_tuser_t);
+
+  // soft-engine result merged into a queue entry
+  typedef struct packed {
+    logic [QIDX_W-1:0] entry;
+    crs_desc_t         desc;
+  } crs_merge_t;
+
+endpackage

@@ -1,0 +1,358 @@
+module crs_rsfec_top
+  import crs_pkg::*;
+#(
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned BEAT_SYMS = 48,
+    parameter  int unsigned N_MAX     = 1023,
+    parameter  int unsigned ETA_MAX   = 5,
+    parameter  int unsigned GF_POLY   = 32'h409,
+    parameter  int unsigned FCR       = 1,
+    parameter  int unsigned RESET_N   = 544,
+    parameter  int unsigned RESET_K   = 514,
+    parameter  int unsigned RESET_TAG = 0,
+    localparam int unsigned SymsW     = BEAT_SYMS * GF_M,
+    localparam int unsigned RxInW     = SymsW * (1 + REL_W)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic presetn,
+
+    input  logic                    s_axis_rx_tvalid,
+    output logic                    s_axis_rx_tready,
+    input  logic [       RxInW-1:0] s_axis_rx_tdata,
+    input  logic [RX_IN_USER_W-1:0] s_axis_rx_tuser,
+
+    output logic                     m_axis_rx_tvalid,
+    output logic [        SymsW-1:0] m_axis_rx_tdata,
+    output logic [RX_OUT_USER_W-1:0] m_axis_rx_tuser,
+
+    input  logic             s_axis_tx_tvalid,
+    output logic             s_axis_tx_tready,
+    input  logic [SymsW-1:0] s_axis_tx_tdata,
+
+    output logic                     m_axis_tx_tvalid,
+    input  logic                     m_axis_tx_tready,
+    output logic [        SymsW-1:0] m_axis_tx_tdata,
+    output logic [TX_OUT_USER_W-1:0] m_axis_tx_tuser,
+
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    output logic irq
+);
+
+  localparam crs_profile_t ResetProfile = '{
+      tag: TAG_W'(RESET_TAG),
+      hbank: HBANK_NONE,
+      soft_en: 1'b0,
+      eta: '0,
+      t: T_W'((RESET_N - RESET_K) / 2),
+      k: N_W'(RESET_K),
+      n: N_W'(RESET_N)
+  };
+
+  // resets
+  logic dp_rst_n;
+  logic dp_rst_edge_n;
+  logic apb_rst_n;
+  logic apb_rst_edge_n;
+
+  crs_reset_sync u_dp_reset_sync (
+      .clk       (clk),
+      .arst_n    (rst_n),
+      .rst_n     (dp_rst_n),
+      .rst_edge_n(dp_rst_edge_n)
+  );
+
+  crs_reset_sync u_apb_reset_sync (
+      .clk       (clk),
+      .arst_n    (presetn),
+      .rst_n     (apb_rst_n),
+      .rst_edge_n(apb_rst_edge_n)
+  );
+
+  // register block
+  logic                     regs_front_commit_q;
+  crs_profile_t             regs_front_prof_q;
+  logic         [      1:0] regs_front_hbank_valid_q;
+  logic                     regs_enc_commit_q;
+  crs_profile_t             regs_enc_prof_q;
+  logic         [TAG_W-1:0] front_regs_cur_tag_q;
+  logic                     front_regs_pend_q;
+  logic         [TAG_W-1:0] enc_regs_cur_tag_q;
+  logic                     enc_regs_pend_q;
+
+  crs_regs #(
+      .BEAT_SYMS    (BEAT_SYMS),
+      .N_MAX        (N_MAX),
+      .ETA_MAX      (ETA_MAX),
+      .GF_M         (GF_M),
+      .RESET_PROFILE(ResetProfile)
+  ) u_regs (
+      .clk                     (clk),
+      .rst_n                   (apb_rst_n),
+      .rst_edge_n              (apb_rst_edge_n),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (apb_pprot),
+      .apb_prdata              (apb_prdata),
+      .apb_pready              (apb_pready),
+      .apb_pslverr             (apb_pslverr),
+      .regs_front_commit_q     (regs_front_commit_q),
+      .regs_front_prof_q       (regs_front_prof_q),
+      .regs_front_hbank_valid_q(regs_front_hbank_valid_q),
+      .regs_enc_commit_q       (regs_enc_commit_q),
+      .regs_enc_prof_q         (regs_enc_prof_q),
+      .front_regs_cur_tag_q    (front_regs_cur_tag_q),
+      .front_regs_pend_q       (front_regs_pend_q),
+      .enc_regs_cur_tag_q      (enc_regs_cur_tag_q),
+      .enc_regs_pend_q         (enc_regs_pend_q),
+      .out_regs_evt_valid_q    (m_axis_rx_tvalid),
+      .out_regs_evt_q          (m_axis_rx_tuser),
+      .irq                     (irq)
+  );
+
+  // receive front end
+  crs_marks_t                        front_rx_marks_q;
+  logic       [           SymsW-1:0] front_rx_hard_q;
+  logic       [           SymsW-1:0] front_rx_second_q;
+  logic       [BEAT_SYMS*CONF_W-1:0] front_rx_conf_q;
+  logic       [    SymsW*CONF_W-1:0] front_rx_bitconf_q;
+
+  crs_rx_front #(
+      .GF_M     (GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .N_MAX    (N_MAX)
+  ) u_rx_front (
+      .clk                     (clk),
+      .rst_n                   (dp_rst_n),
+      .rst_edge_n              (dp_rst_edge_n),
+      .s_axis_rx_tvalid        (s_axis_rx_tvalid),
+      .s_axis_rx_tready        (s_axis_rx_tready),
+      .s_axis_rx_tdata         (s_axis_rx_tdata),
+      .s_axis_rx_tuser         (s_axis_rx_tuser),
+      .regs_front_commit_q     (regs_front_commit_q),
+      .regs_front_prof_q       (regs_front_prof_q),
+      .regs_front_hbank_valid_q(regs_front_hbank_valid_q),
+      .front_regs_cur_tag_q    (front_regs_cur_tag_q),
+      .front_regs_pend_q       (front_regs_pend_q),
+      .front_rx_marks_q        (front_rx_marks_q),
+      .front_rx_hard_q         (front_rx_hard_q),
+      .front_rx_second_q       (front_rx_second_q),
+      .front_rx_conf_q         (front_rx_conf_q),
+      .front_rx_bitconf_q      (front_rx_bitconf_q)
+  );
+
+  // syndromes of payload codewords
+  logic                                  syn_sop;
+  logic                                  syn_eop;
+  logic                                  syn_abort;
+  crs_hard_ctx_t                         syn_in_ctx;
+  logic                                  syn_bm_valid_q;
+  logic          [PAR_MAX-1:0][GF_M-1:0] syn_bm_syn_q;
+  crs_hard_ctx_t                         syn_bm_ctx_q;
+
+  assign syn_sop = front_rx_marks_q.sop && (front_rx_marks_q.sop_kind == KIND_PAYLOAD);
+  assign syn_eop = front_rx_marks_q.eop && (front_rx_marks_q.eop_kind == KIND_PAYLOAD);
+  assign syn_abort = front_rx_marks_q.abort && (front_rx_marks_q.abort_kind == KIND_PAYLOAD);
+  assign syn_in_ctx = '{
+          prof: front_rx_marks_q.eop_prof,
+          entry: front_rx_marks_q.eop_entry,
+          start_row: front_rx_marks_q.eop_start_row
+      };
+
+  crs_syndrome #(
+      .GF_M     (GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .PAR      (PAR_MAX),
+      .GF_POLY  (GF_POLY),
+      .FCR      (FCR),
+      .CTX_W    ($bits(crs_hard_ctx_t))
+  ) u_rx_syndrome (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .in_valid   (front_rx_marks_q.valid),
+      .in_sym     (front_rx_hard_q),
+      .in_sop     (syn_sop),
+      .in_sop_idx (front_rx_marks_q.sop_idx),
+      .in_eop     (syn_eop),
+      .in_eop_idx (front_rx_marks_q.eop_idx),
+      .in_abort   (syn_abort),
+      .in_ctx     (syn_in_ctx),
+      .out_valid_q(syn_bm_valid_q),
+      .out_syn_q  (syn_bm_syn_q),
+      .out_ctx_q  (syn_bm_ctx_q)
+  );
+
+  // key equation
+  logic                                bm_chien_valid_q;
+  logic          [  T_MAX:0][GF_M-1:0] bm_chien_lambda_q;
+  logic          [T_MAX-1:0][GF_M-1:0] bm_chien_omega_q;
+  logic          [  T_W-1:0]           bm_chien_len_q;
+  crs_hard_ctx_t                       bm_chien_ctx_q;
+
+  crs_bm #(
+      .GF_M          (GF_M),
+      .GF_POLY       (GF_POLY),
+      .PAR           (PAR_MAX),
+      .STAGES        (3),
+      .ITER_PER_STAGE(CW_MIN_CYCLES),
+      .CTX_W         ($bits(crs_hard_ctx_t))
+  ) u_rx_bm (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .in_valid    (syn_bm_valid_q),
+      .in_syn      (syn_bm_syn_q),
+      .in_t        (syn_bm_ctx_q.prof.t),
+      .in_ctx      (syn_bm_ctx_q),
+      .out_valid_q (bm_chien_valid_q),
+      .out_lambda_q(bm_chien_lambda_q),
+      .out_omega_q (bm_chien_omega_q),
+      .out_len_q   (bm_chien_len_q),
+      .out_ctx_q   (bm_chien_ctx_q)
+  );
+
+  // root search and error values
+  logic                   chien_queue_wr_valid_q;
+  logic      [QIDX_W-1:0] chien_queue_wr_entry_q;
+  crs_desc_t              chien_queue_wr_desc_q;
+
+  crs_chien_forney #(
+      .GF_M     (GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .N_MAX    (N_MAX),
+      .GF_POLY  (GF_POLY),
+      .FCR      (FCR)
+  ) u_rx_chien_forney (
+      .clk                   (clk),
+      .rst_n                 (dp_rst_n),
+      .front_chien_marks_q   (front_rx_marks_q),
+      .bm_chien_valid_q      (bm_chien_valid_q),
+      .bm_chien_lambda_q     (bm_chien_lambda_q),
+      .bm_chien_omega_q      (bm_chien_omega_q),
+      .bm_chien_len_q        (bm_chien_len_q),
+      .bm_chien_ctx_q        (bm_chien_ctx_q),
+      .chien_queue_wr_valid_q(chien_queue_wr_valid_q),
+      .chien_queue_wr_entry_q(chien_queue_wr_entry_q),
+      .chien_queue_wr_desc_q (chien_queue_wr_desc_q)
+  );
+
+  // fixed delay line
+  logic                      delay_out_valid_q;
+  logic          [ROW_W-1:0] delay_out_row_q;
+  crs_row_side_t             delay_out_side_q;
+  logic          [SymsW-1:0] delay_out_hard_q;
+
+  crs_delay_buffer #(
+      .GF_M     (GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .LATENCY  (DELAY_BUF_LATENCY)
+  ) u_delay_buffer (
+      .clk                (clk),
+      .rst_n              (dp_rst_n),
+      .front_delay_marks_q(front_rx_marks_q),
+      .front_delay_hard_q (front_rx_hard_q),
+      .front_delay_conf_q (front_rx_conf_q),
+      .delay_out_valid_q  (delay_out_valid_q),
+      .delay_out_row_q    (delay_out_row_q),
+      .delay_out_side_q   (delay_out_side_q),
+      .delay_out_hard_q   (delay_out_hard_q)
+  );
+
+  // codeword descriptors
+  logic      [QIDX_W-1:0] out_queue_probe_entry;
+  logic                   queue_out_probe_live;
+  logic      [ ROW_W-1:0] queue_out_probe_start_row;
+  logic                   out_queue_fetch_valid;
+  logic      [QIDX_W-1:0] out_queue_fetch_entry;
+  logic                   queue_out_fetch_valid_q;
+  crs_desc_t              queue_out_fetch_desc_q;
+  logic                   queue_out_fetch_timeout_q;
+  logic                   queue_soft_merge_ack_q;
+  logic                   queue_soft_merge_drop_q;
+
+  crs_soft_queue u_soft_queue (
+      .clk                      (clk),
+      .rst_n                    (dp_rst_n),
+      .front_queue_marks_q      (front_rx_marks_q),
+      .chien_queue_wr_valid_q   (chien_queue_wr_valid_q),
+      .chien_queue_wr_entry_q   (chien_queue_wr_entry_q),
+      .chien_queue_wr_desc_q    (chien_queue_wr_desc_q),
+      .soft_queue_claim_valid_q (1'b0),
+      .soft_queue_claim_entry_q ('0),
+      .soft_queue_merge_valid_q (1'b0),
+      .soft_queue_merge_q       ('0),
+      .queue_soft_merge_ack_q   (queue_soft_merge_ack_q),
+      .queue_soft_merge_drop_q  (queue_soft_merge_drop_q),
+      .out_queue_probe_entry    (out_queue_probe_entry),
+      .queue_out_probe_live     (queue_out_probe_live),
+      .queue_out_probe_start_row(queue_out_probe_start_row),
+      .out_queue_fetch_valid    (out_queue_fetch_valid),
+      .out_queue_fetch_entry    (out_queue_fetch_entry),
+      .queue_out_fetch_valid_q  (queue_out_fetch_valid_q),
+      .queue_out_fetch_desc_q   (queue_out_fetch_desc_q),
+      .queue_out_fetch_timeout_q(queue_out_fetch_timeout_q)
+  );
+
+  // output patch and status
+  crs_rx_out #(
+      .GF_M     (GF_M),
+      .BEAT_SYMS(BEAT_SYMS)
+  ) u_rx_out (
+      .clk                      (clk),
+      .rst_n                    (dp_rst_n),
+      .rst_edge_n               (dp_rst_edge_n),
+      .delay_out_valid_q        (delay_out_valid_q),
+      .delay_out_row_q          (delay_out_row_q),
+      .delay_out_side_q         (delay_out_side_q),
+      .delay_out_hard_q         (delay_out_hard_q),
+      .out_queue_probe_entry    (out_queue_probe_entry),
+      .queue_out_probe_live     (queue_out_probe_live),
+      .queue_out_probe_start_row(queue_out_probe_start_row),
+      .out_queue_fetch_valid    (out_queue_fetch_valid),
+      .out_queue_fetch_entry    (out_queue_fetch_entry),
+      .queue_out_fetch_valid_q  (queue_out_fetch_valid_q),
+      .queue_out_fetch_desc_q   (queue_out_fetch_desc_q),
+      .queue_out_fetch_timeout_q(queue_out_fetch_timeout_q),
+      .m_axis_rx_tvalid         (m_axis_rx_tvalid),
+      .m_axis_rx_tdata          (m_axis_rx_tdata),
+      .m_axis_rx_tuser          (m_axis_rx_tuser)
+  );
+
+  // transmit encoder
+  crs_encoder #(
+      .GF_M     (GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .N_MAX    (N_MAX),
+      .GF_POLY  (GF_POLY),
+      .FCR      (FCR)
+  ) u_encoder (
+      .clk               (clk),
+      .rst_n             (dp_rst_n),
+      .rst_edge_n        (dp_rst_edge_n),
+      .s_axis_tx_tvalid  (s_axis_tx_tvalid),
+      .s_axis_tx_tready  (s_axis_tx_tready),
+      .s_axis_tx_tdata   (s_axis_tx_tdata),
+      .m_axis_tx_tvalid  (m_axis_tx_tvalid),
+      .m_axis_tx_tready  (m_axis_tx_tready),
+      .m_axis_tx_tdata   (m_axis_tx_tdata),
+      .m_axis_tx_tuser   (m_axis_tx_tuser),
+      .regs_enc_commit_q (regs_enc_commit_q),
+      .regs_enc_prof_q   (regs_enc_prof_q),
+      .enc_regs_cur_tag_q(enc_regs_cur_tag_q),
+      .enc_regs_pend_q   (enc_regs_pend_q)
+  );
+
+endmodule
