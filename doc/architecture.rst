@@ -100,8 +100,7 @@ Hard decode
 
 ``crs_syndrome`` takes the rows with payload marks and produces the 32 syndromes
 S_i = r(alpha^(FCR+i)) of every payload codeword that ends normally, with the
-context given at its end, exactly ``SYN_LATENCY`` stages after its end row
-(at most ``SYN_LATENCY_MAX``). An abort discards the open codeword. The encoder
+context given at its end, exactly ``SYN_LATENCY`` = 6 stages after its end row. An abort discards the open codeword. The encoder
 uses the same module.
 
 ``crs_bm`` is an inversionless Berlekamp-Massey solver folded into ``STAGES``

@@ -19,7 +19,7 @@ package crs_pkg;
   localparam int unsigned CW_MIN_CYCLES = 11;
   localparam int unsigned CW_GAP_MAX = 8;
   localparam int unsigned HARD_LATENCY = 96;
-  localparam int unsigned SYN_LATENCY_MAX = 8;
+  localparam int unsigned SYN_LATENCY = 6;
   localparam int unsigned BM_LATENCY_MAX = 44;
 
   // register stages of each receive unit, input to output inclusive
