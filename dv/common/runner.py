@@ -7,23 +7,31 @@ from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build" / "sim"
+
+# a mutant run points these at its own copy of the sources and its own build tree
+RTL_ROOT = Path(os.environ.get("CRS_RTL_ROOT", ROOT))
+BUILD = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build" / "sim"))
 
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
 
 
+def rtl(path):
+    """A design source, from the tree under test."""
+    return RTL_ROOT / path
+
+
 def filelist(name):
-    """Source paths of a .f file list, relative lines taken from the repository root."""
+    """Source paths of a .f file list, relative lines taken from the tree under test."""
     paths = []
-    for line in (ROOT / name).read_text().splitlines():
+    for line in (RTL_ROOT / name).read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line:
             continue
         if line.startswith("-f "):
             paths += filelist(line[3:].strip())
         else:
-            paths.append(ROOT / line)
+            paths.append(RTL_ROOT / line)
     return paths
 
 

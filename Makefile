@@ -1,0 +1,44 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
+JOBS ?= $(shell nproc)
+
+RTL_F := rtl/crs_rsfec.f
+CHK_F := rtl/crs_rsfec_chk.f
+TOP := crs_rsfec_top
+
+LARGE_PARAMS := GF_M=10 BEAT_SYMS=48 N_MAX=1023 ETA_MAX=5 GF_POLY=1033 FCR=1 RESET_N=544 RESET_K=514
+SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=223
+
+.PHONY: all lint lint-large lint-small test elab elab-large elab-small venv clean
+
+all: lint elab test
+
+venv:
+	python3 -m venv build/venv
+	build/venv/bin/pip install --quiet --disable-pip-version-check -r dv/requirements.txt
+
+lint: lint-large lint-small
+
+lint-large lint-small: lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_F) \
+	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS))
+	slang --quiet --top $(TOP) -f $(RTL_F) \
+	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS))
+
+elab: elab-large elab-small
+
+elab-large elab-small: elab-%:
+	mkdir -p build/elab
+	yosys -q -l build/elab/$*.log -p "read_slang --top $(TOP) -f $(RTL_F) \
+	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS)); \
+	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+	  check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
+test:
+	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile dv
+
+clean:
+	rm -rf build

@@ -1,0 +1,108 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row below is a case that broke the plan, the fix
+that was taken, and the test or run that now covers it. Rows marked as not built
+yet name the test that will cover them when the unit exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Idle input cycles inside a codeword stretch its span, so a Chien replay
+       sized without gaps starts before the locator exists, and a Chase lane
+       walking confidence rows without valid bits shifts every later position
+       by W.
+     - high
+     - At most 8 idle cycles inside a codeword (a ninth aborts it), budgets sized
+       for 23 beats plus 8 idle cycles, row valid and mark bits in both delay
+       arrays, Chien replays the framing itself.
+     - ``test_top.py::test_large_idle`` (random idle cycles up to 8, and a
+       codeword with 9 aborted); Chase part not built yet
+   * - A header starts at symbol 0, so it always ends one cycle after the
+       payload before it, and a common end-spacing rule made every header an
+       overrun; headers also went through the RS hard path.
+     - high
+     - The spacing rule applies per kind, headers bypass syndrome, solver, Chien
+       and LRS, the queue holds 256 entries (at most 94 + 94 live).
+     - framing and queue part: ``test_top.py::test_large_framing``; header
+       traffic not built yet
+   * - Profiles with n < 11·W end codewords 5 or 6 cycles apart against a solver
+       that takes one every 11 cycles.
+     - high
+     - Commit refuses n < 11·W with PSLVERR.
+     - ``test_top.py::test_large_commit_rules``, ``test_regs.py``
+   * - A pending commit locked the shadow and the encoder adopted only at a
+       message start, so an idle or stalled transmit side blocked receive
+       reconfiguration.
+     - high
+     - A commit loads a pending register per direction and frees the shadow at
+       once, each direction adopts at once while idle, a later commit replaces
+       an unadopted one.
+     - ``test_top.py::test_large_commit_latency``
+   * - Eight Fano contexts could not finish the limits that the bank check
+       accepted, and equal best-path metrics were resolved by timing.
+     - high
+     - One context per sequence, every L_y within the per-context budget P, the
+       sum within 4,096, ties to the better-ranked sequence.
+     - not built yet (header decoder tests)
+   * - The (15,9) header target is not shown reachable with a few hundred
+       extensions per sequence.
+     - high
+     - Header settings are chosen by a model sweep against exact ML before the
+       header RTL.
+     - not built yet (header model sweep)
+   * - A split beat carried one profile, so at a switch the closing codeword
+       could be decoded, checked and tagged under the new profile.
+     - high
+     - Every beat carries the closing and opening profiles with their marks, and
+       each codeword's profile is latched at its start.
+     - ``test_top.py::test_large_split_switch``; checker
+       ``crs_rx_front_chk`` (profile at end equals profile at start)
+   * - After ``rst_n`` alone the datapaths lost their adopted profile while the
+       register block never offered it again.
+     - high
+     - Each datapath loads the last committed profile of its direction before
+       its tready rises.
+     - ``test_top.py::test_large_resets``
+   * - A reset asserting asynchronously in one domain changes flops that the
+       running domain samples between edges.
+     - medium
+     - Flops that cross between the reset domains are reset by a copy that
+       asserts on a clock edge; codewords in flight keep their profile across
+       ``presetn``.
+     - ``test_top.py::test_large_resets`` (``presetn`` in mid-traffic and in
+       the cycle of a codeword start); bank part not built yet
+   * - Corrections stored as row and slot need 26 bits each, so 21 of them
+       overflow the descriptor.
+     - low
+     - Corrections are stored as offsets from the codeword's first symbol.
+     - ``test_top.py::test_large_errors`` (t corrections); t + η corrections
+       with the Chase engine, not built yet
+   * - With t = 1, syndromes (a, 0) give an inversionless locator a(1 + a·x) +
+       a²·x = a of degree 0 with register length 1, so the word passed as clean
+       and unflagged.
+     - high
+     - The solver returns its register length L, and a decode fails when L > t
+       or deg Λ differs from L, in the hard path and the model.
+     - ``dv/units/bm``, ``dv/units/chien_forney`` (the t = 1 case),
+       ``test_top.py::test_large_errors``
+   * - A codeword closed by a framing error could have no output beat for its
+       status (an idle cycle closing it, or a one-beat header closing a payload
+       in the same beat as its own end).
+     - high
+     - Aborts have their own mark with tag and kind, independent of the end
+       status, and an idle cycle that aborts leaves as a beat marked ``nodata``.
+     - ``test_top.py::test_large_framing``
+   * - Fano threshold steps cost cycles that the per-context budget P does not
+       count, so a legal bank could time out in the RTL while the model decodes.
+     - medium
+     - Each context gets a step limit that counts forward and backward moves,
+       threshold changes and path updates, applied identically in the model and
+       the RTL and sized to finish before the lock.
+     - not built yet (header decoder tests)
