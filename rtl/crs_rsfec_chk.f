@@ -1,0 +1,1 @@
+rtl/chk/crs_regs_chk.sv

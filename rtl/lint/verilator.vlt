@@ -1,1 +1,6 @@
 `verilator_config
+
+// the package holds constants for units that a given top or build may not use
+lint_off -rule UNUSEDPARAM -file "*/crs_pkg.sv"
+// "abort" is a C++ library name only; the struct field keeps the specification's name
+lint_off -rule SYMRSVDWORD -file "*/crs_pkg.sv"

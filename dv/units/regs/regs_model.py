@@ -1,0 +1,315 @@
+"""Register block reference: map, profile rules and a cycle model of crs_regs."""
+
+from dataclasses import dataclass
+
+# register map
+ID = 0x000
+BUILD = 0x004
+PROF_NK = 0x010
+PROF_CTL = 0x014
+COMMIT = 0x018
+STATUS = 0x01C
+IRQ_STATUS = 0x020
+IRQ_ENABLE = 0x024
+CNT_CW = 0x030
+CNT_CORR = 0x034
+CNT_RESCUE = 0x038
+CNT_TIMEOUT = 0x03C
+CNT_FAIL = 0x040
+CNT_FRAMING = 0x044
+CNT_OVERRUN = 0x048
+CNT_CLEAR = 0x04C
+
+COUNTERS = [CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN]
+MAPPED = ([ID, BUILD, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE] + COUNTERS
+          + [CNT_CLEAR])
+RO = [ID, BUILD, STATUS] + COUNTERS
+WO = [COMMIT, CNT_CLEAR]
+
+# writable bits of the RW registers
+RW_MASK = {
+    PROF_NK: 0x03FF03FF,
+    PROF_CTL: 0xFF03171F,
+    IRQ_ENABLE: 0x0000000F,
+}
+
+IRQ_UNCORR = 0
+IRQ_TIMEOUT = 1
+IRQ_FRAMING = 2
+IRQ_OVERRUN = 3
+
+COUNT_MAX = (1 << 32) - 1
+ID_MAGIC = 0xC5EC
+PAR_MAX = 32
+T_MAX = 16
+CW_MIN_CYCLES = 11
+
+LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5)
+SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4)
+BUILDS = {"large": LARGE, "small": SMALL}
+
+
+@dataclass(frozen=True)
+class Profile:
+    n: int
+    k: int
+    t: int
+    eta: int = 0
+    soft_en: int = 0
+    hbank: int = 0
+    tag: int = 0
+
+    def nk_word(self):
+        return (self.n & 0x3FF) | ((self.k & 0x3FF) << 16)
+
+    def ctl_word(self):
+        return ((self.t & 0x1F) | ((self.eta & 0x7) << 8) | ((self.soft_en & 1) << 12)
+                | ((self.hbank & 3) << 16) | ((self.tag & 0xFF) << 24))
+
+    def packed(self):
+        """Value of the crs_profile_t struct, n in the low bits."""
+        return (self.n | (self.k << 10) | (self.t << 20) | (self.eta << 25)
+                | (self.soft_en << 28) | (self.hbank << 29) | (self.tag << 31))
+
+    @staticmethod
+    def from_words(nk, ctl):
+        return Profile(n=nk & 0x3FF, k=(nk >> 16) & 0x3FF, t=ctl & 0x1F, eta=(ctl >> 8) & 7,
+                       soft_en=(ctl >> 12) & 1, hbank=(ctl >> 16) & 3, tag=(ctl >> 24) & 0xFF)
+
+    @staticmethod
+    def from_packed(value):
+        return Profile(n=value & 0x3FF, k=(value >> 10) & 0x3FF, t=(value >> 20) & 0x1F,
+                       eta=(value >> 25) & 7, soft_en=(value >> 28) & 1,
+                       hbank=(value >> 29) & 3, tag=(value >> 31) & 0xFF)
+
+
+RESET_PROFILES = {
+    "large": Profile(n=544, k=514, t=15, tag=0xA5),
+    "small": Profile(n=255, k=223, t=16, tag=0x3C),
+}
+
+
+def profile_ok(prof, build):
+    """Commit rules of the interface specification. No H bank is valid in this release."""
+    return (1 <= prof.t <= T_MAX and prof.n - prof.k == 2 * prof.t
+            and CW_MIN_CYCLES * build["BEAT_SYMS"] <= prof.n <= build["N_MAX"]
+            and prof.eta <= build["ETA_MAX"] and prof.hbank == 0)
+
+
+def strobe_mask(strb):
+    return sum(0xFF << (8 * lane) for lane in range(4) if (strb >> lane) & 1)
+
+
+# receive output tuser fields: name, low bit, width
+TUSER_FIELDS = [
+    ("nodata", 0, 1), ("sop", 1, 1), ("rej", 2, 1), ("sop_idx", 3, 6), ("sop_kind", 9, 1),
+    ("sop_tag", 10, 8), ("abort", 18, 1), ("abort_kind", 19, 1), ("abort_tag", 20, 8),
+    ("eop", 28, 1), ("eop_idx", 29, 6), ("eop_kind", 35, 1), ("eop_tag", 36, 8),
+    ("corr_cnt", 44, 9), ("uncorr", 53, 1), ("rescued", 54, 1), ("timeout", 55, 1),
+    ("lowconf", 56, 1), ("overrun", 57, 1),
+]
+
+
+def tuser_pack(fields):
+    value = 0
+    for name, low, width in TUSER_FIELDS:
+        field = fields.get(name, 0)
+        assert 0 <= field < (1 << width), name
+        value |= field << low
+    return value
+
+
+def tuser_unpack(value):
+    return {name: (value >> low) & ((1 << width) - 1) for name, low, width in TUSER_FIELDS}
+
+
+def event_increments(valid, evt):
+    """Counter increments and interrupt sets of one receive output beat."""
+    inc = [0] * len(COUNTERS)
+    irq = 0
+    if not valid:
+        return inc, irq
+    eop = evt["eop"]
+    if eop:
+        inc[0] = 1
+        if evt["eop_kind"] == 0 and not evt["uncorr"]:
+            inc[1] = evt["corr_cnt"]
+        inc[2] = evt["rescued"]
+        inc[3] = evt["timeout"]
+        inc[4] = evt["uncorr"]
+        inc[6] = evt["overrun"]
+        irq |= evt["uncorr"] << IRQ_UNCORR
+        irq |= evt["timeout"] << IRQ_TIMEOUT
+        irq |= evt["overrun"] << IRQ_OVERRUN
+    inc[5] = evt["abort"] + evt["rej"]
+    if evt["abort"] or evt["rej"]:
+        irq |= 1 << IRQ_FRAMING
+    return inc, irq
+
+
+@dataclass
+class Sample:
+    """Inputs of one cycle, as the next rising edge sees them."""
+    rst_n: int
+    rst_edge_n: int
+    psel: int
+    penable: int
+    pwrite: int
+    paddr: int
+    pwdata: int
+    pstrb: int
+    evt_valid: int
+    evt: int
+    front_tag: int
+    front_pend: int
+    enc_tag: int
+    enc_pend: int
+
+
+@dataclass
+class Expect:
+    pready: int
+    access: int
+    pslverr: int
+    prdata: int
+    front_commit: int
+    enc_commit: int
+    front_prof: Profile
+    enc_prof: Profile
+    irq: int
+
+
+class RegsModel:
+    """Cycle model: state is the flops after the last edge, step() moves over one edge."""
+
+    def __init__(self, build, reset_prof):
+        self.build = build
+        self.reset_prof = reset_prof
+        self.reset_apb_domain()
+        self.reset_edge_domain()
+        self.cover = dict(clear_evt=0, read_evt=0, w1c_set=0, irq_rise=0, irq_fall=0,
+                          commit_ok=0, commit_refused=0, saturated=0)
+
+    def reset_apb_domain(self):
+        self.pready = 0
+        self.shadow = self.reset_prof
+        self.cnt = [0] * len(COUNTERS)
+        self.irq_status = 0
+        self.irq_enable = 0
+
+    def reset_edge_domain(self):
+        self.boot_done = 0
+        self.front_commit = 0
+        self.enc_commit = 0
+        self.front_prof = self.reset_prof
+        self.enc_prof = self.reset_prof
+
+    def read_word(self, addr, s):
+        b = self.build
+        if addr == ID:
+            return (ID_MAGIC << 16) | (b["GF_M"] << 8) | b["BEAT_SYMS"]
+        if addr == BUILD:
+            return b["N_MAX"] | (b["ETA_MAX"] << 12) | (PAR_MAX << 16)
+        if addr == PROF_NK:
+            return self.shadow.nk_word()
+        if addr == PROF_CTL:
+            return self.shadow.ctl_word()
+        if addr == STATUS:
+            return s.front_tag | (s.enc_tag << 8) | (s.front_pend << 16) | (s.enc_pend << 17)
+        if addr == IRQ_STATUS:
+            return self.irq_status
+        if addr == IRQ_ENABLE:
+            return self.irq_enable
+        if addr in COUNTERS:
+            return self.cnt[COUNTERS.index(addr)]
+        return 0
+
+    def step(self, s):
+        """Apply asynchronous resets, return the expected outputs of this cycle, then clock."""
+        if not s.rst_n:
+            self.reset_apb_domain()
+        if not s.rst_edge_n:
+            self.reset_edge_domain()
+
+        access = int(bool(s.psel and s.penable and self.pready))
+        mask = strobe_mask(s.pstrb)
+        wdata = s.pwdata & mask
+        err = 0
+        front_load = enc_load = 0
+        cnt_clear = 0
+        irq_clear = 0
+        shadow = self.shadow
+        committed = self.shadow
+        irq_enable = self.irq_enable
+        if access:
+            if s.paddr not in MAPPED:
+                err = 1
+            elif s.pwrite:
+                if s.paddr == PROF_NK:
+                    word = (shadow.nk_word() & ~mask) | wdata
+                    shadow = Profile.from_words(word, shadow.ctl_word())
+                elif s.paddr == PROF_CTL:
+                    word = (shadow.ctl_word() & ~mask) | wdata
+                    shadow = Profile.from_words(shadow.nk_word(), word)
+                elif s.paddr == COMMIT and wdata & 3:
+                    if profile_ok(self.shadow, self.build):
+                        front_load = wdata & 1
+                        enc_load = (wdata >> 1) & 1
+                        self.cover["commit_ok"] += 1
+                    else:
+                        err = 1
+                        self.cover["commit_refused"] += 1
+                elif s.paddr == IRQ_STATUS:
+                    irq_clear = wdata & 0xF
+                elif s.paddr == IRQ_ENABLE:
+                    irq_enable = ((self.irq_enable & ~mask) | wdata) & 0xF
+                elif s.paddr == CNT_CLEAR:
+                    cnt_clear = wdata & 0x7F
+
+        expect = Expect(
+            pready=self.pready, access=access, pslverr=err,
+            prdata=self.read_word(s.paddr, s) if (access and not s.pwrite) else None,
+            front_commit=self.front_commit, enc_commit=self.enc_commit,
+            front_prof=self.front_prof, enc_prof=self.enc_prof,
+            irq=int(bool(self.irq_status & self.irq_enable)))
+
+        evt = tuser_unpack(s.evt)
+        inc, irq_set = event_increments(s.evt_valid, evt)
+
+        # coverage of requests that meet
+        for i, amount in enumerate(inc):
+            if amount and (cnt_clear >> i) & 1:
+                self.cover["clear_evt"] += 1
+            if amount and access and not s.pwrite and s.paddr == COUNTERS[i]:
+                self.cover["read_evt"] += 1
+        if irq_set & irq_clear:
+            self.cover["w1c_set"] += 1
+
+        # apb-side flops
+        if s.rst_n:
+            self.pready = 1
+            self.shadow = shadow
+            for i, amount in enumerate(inc):
+                if (cnt_clear >> i) & 1:
+                    self.cnt[i] = amount
+                else:
+                    if self.cnt[i] + amount > COUNT_MAX:
+                        self.cover["saturated"] += 1
+                    self.cnt[i] = min(self.cnt[i] + amount, COUNT_MAX)
+            irq_before = bool(self.irq_status & self.irq_enable)
+            self.irq_status = (self.irq_status & ~irq_clear) | irq_set
+            self.irq_enable = irq_enable
+            irq_after = bool(self.irq_status & self.irq_enable)
+            self.cover["irq_rise"] += int(irq_after and not irq_before)
+            self.cover["irq_fall"] += int(irq_before and not irq_after)
+
+        # datapath-side flops
+        if s.rst_edge_n:
+            self.front_commit = int(bool(front_load or not self.boot_done))
+            self.enc_commit = int(bool(enc_load or not self.boot_done))
+            self.boot_done = 1
+            if front_load:
+                self.front_prof = committed
+            if enc_load:
+                self.enc_prof = committed
+        return expect

@@ -1,0 +1,190 @@
+// verilator lint_off SYNCASYNCNET
+// the resets also disable assertions, which sample them on the clock
+module crs_regs_chk
+  import crs_pkg::*;
+#(
+    parameter int unsigned CNT_NUM = 7,
+    parameter int unsigned COUNT_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rst_edge_n,
+
+    input logic                  apb_psel,
+    input logic                  apb_penable,
+    input logic                  apb_pwrite,
+    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic [           3:0] apb_pstrb,
+    input logic                  apb_pready,
+    input logic                  apb_pslverr,
+
+    input logic         regs_front_commit_q,
+    input crs_profile_t regs_front_prof_q,
+    input logic         regs_enc_commit_q,
+    input crs_profile_t regs_enc_prof_q,
+    input logic         irq,
+
+    input crs_profile_t                            shadow_q,
+    input logic                                    boot_done_q,
+    input logic         [CNT_NUM-1:0]              cnt_clear,
+    input logic         [CNT_NUM-1:0][COUNT_W-1:0] cnt_q,
+    input logic         [        3:0]              irq_status_q,
+    input logic         [        3:0]              irq_enable_q
+);
+
+  localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
+
+  logic                                       apb_done;
+  logic                                       apb_held;
+  logic                                       commit_write;
+  logic                                       front_commit_done;
+  logic                                       enc_commit_done;
+
+  logic                                       apb_setup_prev;
+  logic                                       apb_penable_prev;
+  logic         [APB_ADDR_W-1:0]              apb_paddr_prev;
+  logic                                       apb_pwrite_prev;
+  logic         [APB_DATA_W-1:0]              apb_pwdata_prev;
+  logic         [           3:0]              apb_pstrb_prev;
+  logic                                       front_commit_prev;
+  logic                                       enc_commit_prev;
+  logic                                       boot_done_prev;
+  crs_profile_t                               shadow_prev;
+  crs_profile_t                               front_prof_prev;
+  crs_profile_t                               enc_prof_prev;
+  logic         [   CNT_NUM-1:0]              cnt_clear_prev;
+  logic         [   CNT_NUM-1:0][COUNT_W-1:0] cnt_prev;
+
+  // A reset held from time zero gives no negedge, so flops keep their initial
+  // values until the first clock edge. Checks that ignore reset skip that edge.
+  // verilator lint_off PROCASSINIT
+  // simulation-only marker, set up by its declaration
+  logic                                       sim_started = 1'b0;
+
+  always @(posedge clk) begin
+    sim_started <= 1'b1;
+  end
+  // verilator lint_on PROCASSINIT
+
+  assign apb_done = apb_psel && apb_penable && apb_pready;
+  assign commit_write = apb_done && apb_pwrite && (apb_paddr == AddrCommit) && apb_pstrb[0]
+      && !apb_pslverr;
+  assign front_commit_done = commit_write && apb_pwdata[0];
+  assign enc_commit_done = commit_write && apb_pwdata[1];
+
+  // previous cycle
+  always_ff @(posedge clk) begin
+    apb_setup_prev <= apb_psel && !apb_penable;
+    apb_penable_prev <= apb_penable;
+    apb_paddr_prev <= apb_paddr;
+    apb_pwrite_prev <= apb_pwrite;
+    apb_pwdata_prev <= apb_pwdata;
+    apb_pstrb_prev <= apb_pstrb;
+    front_commit_prev <= front_commit_done;
+    enc_commit_prev <= enc_commit_done;
+    boot_done_prev <= boot_done_q;
+    shadow_prev <= shadow_q;
+    front_prof_prev <= regs_front_prof_q;
+    enc_prof_prev <= regs_enc_prof_q;
+    cnt_clear_prev <= cnt_clear;
+    cnt_prev <= cnt_q;
+  end
+
+  assign apb_held = (apb_paddr == apb_paddr_prev) && (apb_pwrite == apb_pwrite_prev)
+      && (!apb_pwrite || ((apb_pwdata == apb_pwdata_prev) && (apb_pstrb == apb_pstrb_prev)));
+
+  // apb requester
+  a_apb_enable_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  a_apb_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_penable && !apb_penable_prev |-> apb_setup_prev);
+
+  a_apb_wait_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable);
+
+  a_apb_done_ends_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_done |=> !apb_penable);
+
+  a_apb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_held);
+
+  // apb completer
+  a_apb_not_ready_in_reset :
+  assert property (@(posedge clk) sim_started && !rst_n |-> !apb_pready);
+
+  a_apb_error_in_access :
+  assert property (@(posedge clk) sim_started && apb_pslverr |-> apb_done);
+
+  // one pulse per accepted commit, and one after reset
+  a_front_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_edge_n)
+      front_commit_done |=> regs_front_commit_q && (regs_front_prof_q == shadow_prev));
+
+  a_enc_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_edge_n)
+      enc_commit_done |=> regs_enc_commit_q && (regs_enc_prof_q == shadow_prev));
+
+  a_front_pulse_cause :
+  assert property (@(posedge clk) disable iff (!rst_edge_n)
+      regs_front_commit_q |-> front_commit_prev || !boot_done_prev);
+
+  a_enc_pulse_cause :
+  assert property (@(posedge clk) disable iff (!rst_edge_n)
+      regs_enc_commit_q |-> enc_commit_prev || !boot_done_prev);
+
+  a_front_prof_hold :
+  assert property (@(posedge clk) disable iff (!rst_edge_n)
+      !regs_front_commit_q |-> regs_front_prof_q == front_prof_prev);
+
+  a_enc_prof_hold :
+  assert property (@(posedge clk) disable iff (!rst_edge_n)
+      !regs_enc_commit_q |-> regs_enc_prof_q == enc_prof_prev);
+
+  // counters fall only on a clear
+  for (genvar cnt = 0; cnt < CNT_NUM; cnt++) begin : g_cnt
+    a_cnt_no_decrease :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cnt_q[cnt] < cnt_prev[cnt] |-> cnt_clear_prev[cnt]);
+  end
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
+
+endmodule
+
+bind crs_regs crs_regs_chk #(
+    .CNT_NUM(CntNum),
+    .COUNT_W(CountW)
+) u_regs_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rst_edge_n         (rst_edge_n),
+    .apb_psel           (apb_psel),
+    .apb_penable        (apb_penable),
+    .apb_pwrite         (apb_pwrite),
+    .apb_paddr          (apb_paddr),
+    .apb_pwdata         (apb_pwdata),
+    .apb_pstrb          (apb_pstrb),
+    .apb_pready         (apb_pready),
+    .apb_pslverr        (apb_pslverr),
+    .regs_front_commit_q(regs_front_commit_q),
+    .regs_front_prof_q  (regs_front_prof_q),
+    .regs_enc_commit_q  (regs_enc_commit_q),
+    .regs_enc_prof_q    (regs_enc_prof_q),
+    .irq                (irq),
+    .shadow_q           (shadow_q),
+    .boot_done_q        (boot_done_q),
+    .cnt_clear          (cnt_clear),
+    .cnt_q              (cnt_q),
+    .irq_status_q       (irq_status_q),
+    .irq_enable_q       (irq_enable_q)
+);
+// verilator lint_on SYNCASYNCNET

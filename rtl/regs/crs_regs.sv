@@ -1,0 +1,510 @@
+module crs_regs
+  import crs_pkg::*;
+#(
+    parameter int unsigned BEAT_SYMS = 48,
+    parameter int unsigned N_MAX = 1023,
+    parameter int unsigned ETA_MAX = 5,
+    parameter int unsigned GF_M = 10,
+    parameter crs_profile_t RESET_PROFILE = '{
+        tag: '0,
+        hbank: HBANK_NONE,
+        soft_en: 1'b0,
+        eta: '0,
+        t: T_W'(15),
+        k: N_W'(514),
+        n: N_W'(544)
+    }
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rst_edge_n,
+
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // protection is ignored by this slave
+    input  logic [           2:0] apb_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    output logic               regs_front_commit_q,
+    output crs_profile_t       regs_front_prof_q,
+    output logic         [1:0] regs_front_hbank_valid_q,
+    output logic               regs_enc_commit_q,
+    output crs_profile_t       regs_enc_prof_q,
+
+    input logic [TAG_W-1:0] front_regs_cur_tag_q,
+    input logic             front_regs_pend_q,
+    input logic [TAG_W-1:0] enc_regs_cur_tag_q,
+    input logic             enc_regs_pend_q,
+
+    input logic          out_regs_evt_valid_q,
+    // verilator lint_off UNUSEDSIGNAL
+    // start marks, indices, tags and lowconf do not feed any counter
+    input crs_rx_tuser_t out_regs_evt_q,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic irq
+);
+
+  // register map
+  localparam logic [APB_ADDR_W-1:0] AddrId = 14'h000;
+  localparam logic [APB_ADDR_W-1:0] AddrBuild = 14'h004;
+  localparam logic [APB_ADDR_W-1:0] AddrProfNk = 14'h010;
+  localparam logic [APB_ADDR_W-1:0] AddrProfCtl = 14'h014;
+  localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
+  localparam logic [APB_ADDR_W-1:0] AddrStatus = 14'h01C;
+  localparam logic [APB_ADDR_W-1:0] AddrIrqStatus = 14'h020;
+  localparam logic [APB_ADDR_W-1:0] AddrIrqEnable = 14'h024;
+  localparam logic [APB_ADDR_W-1:0] AddrCntCw = 14'h030;
+  localparam logic [APB_ADDR_W-1:0] AddrCntCorr = 14'h034;
+  localparam logic [APB_ADDR_W-1:0] AddrCntRescue = 14'h038;
+  localparam logic [APB_ADDR_W-1:0] AddrCntTimeout = 14'h03C;
+  localparam logic [APB_ADDR_W-1:0] AddrCntFail = 14'h040;
+  localparam logic [APB_ADDR_W-1:0] AddrCntFraming = 14'h044;
+  localparam logic [APB_ADDR_W-1:0] AddrCntOverrun = 14'h048;
+  localparam logic [APB_ADDR_W-1:0] AddrCntClear = 14'h04C;
+
+  localparam logic [15:0] IdMagic = 16'hC5EC;
+  localparam int unsigned NMin = CW_MIN_CYCLES * BEAT_SYMS;
+
+  // counters, in address order
+  localparam int unsigned CntCw = 0;
+  localparam int unsigned CntCorr = 1;
+  localparam int unsigned CntRescue = 2;
+  localparam int unsigned CntTimeout = 3;
+  localparam int unsigned CntFail = 4;
+  localparam int unsigned CntFraming = 5;
+  localparam int unsigned CntOverrun = 6;
+  localparam int unsigned CntNum = 7;
+  localparam int unsigned CountW = APB_DATA_W;
+  localparam int unsigned IncW = CNT_W;
+
+  // interrupt status bits
+  localparam int unsigned IrqFail = 0;
+  localparam int unsigned IrqTimeout = 1;
+  localparam int unsigned IrqFraming = 2;
+  localparam int unsigned IrqOverrun = 3;
+  localparam int unsigned IrqNum = 4;
+
+  // register layouts
+  typedef struct packed {
+    logic [15:0] magic;
+    logic [7:0]  sym_bits;
+    logic [7:0]  beat_syms;
+  } id_reg_t;
+
+  typedef struct packed {
+    logic [9:0] pad_top;
+    logic [5:0] par_max;
+    logic       pad_eta;
+    logic [2:0] eta_max;
+    logic [1:0] pad_n;
+    logic [9:0] n_max;
+  } build_reg_t;
+
+  typedef struct packed {
+    logic [15-N_W:0] pad_k;
+    logic [N_W-1:0]  k;
+    logic [15-N_W:0] pad_n;
+    logic [N_W-1:0]  n;
+  } prof_nk_reg_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [5:0]       pad_hbank;
+    logic [1:0]       hbank;
+    logic [2:0]       pad_soft;
+    logic             soft_en;
+    logic             pad_eta;
+    logic [ETA_W-1:0] eta;
+    logic [7-T_W:0]   pad_t;
+    logic [T_W-1:0]   t;
+  } prof_ctl_reg_t;
+
+  typedef struct packed {
+    logic [29:0] pad;
+    logic        tx;
+    logic        rx;
+  } commit_reg_t;
+
+  typedef struct packed {
+    logic [11:0]      pad;
+    logic [1:0]       bank_valid;
+    logic             tx_pend;
+    logic             rx_pend;
+    logic [TAG_W-1:0] tx_tag;
+    logic [TAG_W-1:0] rx_tag;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-IrqNum-1:0] pad;
+    logic [IrqNum-1:0]            bits;
+  } irq_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-CntNum-1:0] pad;
+    logic [CntNum-1:0]            clear;
+  } clear_reg_t;
+
+  function automatic logic [APB_DATA_W-1:0] byte_merge(input logic [APB_DATA_W-1:0] old_word,
+                                                       input logic [APB_DATA_W-1:0] new_word,
+                                                       input logic [APB_DATA_W-1:0] mask);
+    return (old_word & ~mask) | (new_word & mask);
+  endfunction
+
+  // profile rules other than the bank
+  // verilator lint_off CMPCONST
+  // the n <= N_MAX rule is always met when N_MAX is the largest n
+  function automatic logic prof_fields_ok(input logic [N_W-1:0] n, input logic [N_W-1:0] k,
+                                          input logic [T_W-1:0] t, input logic [ETA_W-1:0] eta);
+    logic [N_W:0] parity;
+    parity = {1'b0, n} - {1'b0, k};
+    return (t != '0) && (t <= T_W'(T_MAX)) && (parity == (N_W + 1)'({t, 1'b0}))
+        && (n >= N_W'(NMin)) && (n <= N_W'(N_MAX)) && (eta <= ETA_W'(ETA_MAX));
+  endfunction
+  // verilator lint_on CMPCONST
+
+  logic                                       apb_pready_q;
+  logic                                       apb_access;
+  logic                                       apb_wr;
+  logic          [APB_DATA_W-1:0]             apb_wr_mask;
+  logic          [APB_DATA_W-1:0]             rd_data;
+  logic                                       addr_mapped;
+
+  logic                                       wr_prof_nk;
+  logic                                       wr_prof_ctl;
+  logic                                       wr_commit;
+  logic                                       wr_irq_status;
+  logic                                       wr_irq_enable;
+  logic                                       wr_cnt_clear;
+
+  crs_profile_t                               shadow_q;
+  crs_profile_t                               shadow_d;
+  logic                                       shadow_en;
+  logic                                       shadow_ok_q;
+  prof_nk_reg_t                               prof_nk_rd;
+  prof_ctl_reg_t                              prof_ctl_rd;
+
+  logic                                       hbank_ok;
+  logic                                       commit_req;
+  logic                                       commit_refused;
+  logic                                       front_load;
+  logic                                       enc_load;
+  logic                                       boot_done_q;
+  logic                                       front_pulse_d;
+  logic                                       enc_pulse_d;
+
+  logic                                       evt_eop;
+  logic          [    CntNum-1:0]             cnt_clear;
+  logic          [    CntNum-1:0]             cnt_en;
+  logic          [    CntNum-1:0][  IncW-1:0] cnt_inc;
+  logic          [    CntNum-1:0][CountW-1:0] cnt_d;
+  logic          [    CntNum-1:0][CountW-1:0] cnt_q;
+
+  logic          [    IrqNum-1:0]             irq_set;
+  logic          [    IrqNum-1:0]             irq_clear;
+  logic          [    IrqNum-1:0]             irq_status_q;
+  logic          [    IrqNum-1:0]             irq_status_d;
+  logic                                       irq_status_en;
+  logic          [    IrqNum-1:0]             irq_enable_q;
+  logic          [    IrqNum-1:0]             irq_enable_d;
+  logic                                       irq_q;
+
+  id_reg_t                                    id_rd;
+  build_reg_t                                 build_rd;
+  status_reg_t                                status_rd;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of the write data are dropped
+  prof_nk_reg_t                               prof_nk_wr;
+  prof_ctl_reg_t                              prof_ctl_wr;
+  commit_reg_t                                commit_wr;
+  irq_reg_t                                   irq_wr;
+  irq_reg_t                                   irq_enable_wr;
+  clear_reg_t                                 clear_wr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ready after reset
+  // Transfers are held off until the edge that also releases rst_edge_n,
+  // because a commit taken earlier would be lost in the datapath-side flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_pready_q <= 1'b0;
+    end else if (!apb_pready_q) begin
+      apb_pready_q <= 1'b1;
+    end
+  end
+
+  assign apb_pready = apb_pready_q;
+  assign apb_access = apb_psel && apb_penable && apb_pready_q;
+  assign apb_wr = apb_access && apb_pwrite;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < APB_DATA_W / 8; lane++) begin
+      apb_wr_mask[8*lane+:8] = {8{apb_pstrb[lane]}};
+    end
+  end
+
+  // write decode
+  assign wr_prof_nk = apb_wr && (apb_paddr == AddrProfNk);
+  assign wr_prof_ctl = apb_wr && (apb_paddr == AddrProfCtl);
+  assign wr_commit = apb_wr && (apb_paddr == AddrCommit);
+  assign wr_irq_status = apb_wr && (apb_paddr == AddrIrqStatus);
+  assign wr_irq_enable = apb_wr && (apb_paddr == AddrIrqEnable);
+  assign wr_cnt_clear = apb_wr && (apb_paddr == AddrCntClear);
+
+  // shadow profile
+  assign prof_nk_rd = '{pad_k: '0, k: shadow_q.k, pad_n: '0, n: shadow_q.n};
+  assign prof_ctl_rd = '{
+          tag: shadow_q.tag,
+          pad_hbank: '0,
+          hbank: shadow_q.hbank,
+          pad_soft: '0,
+          soft_en: shadow_q.soft_en,
+          pad_eta: 1'b0,
+          eta: shadow_q.eta,
+          pad_t: '0,
+          t: shadow_q.t
+      };
+  assign prof_nk_wr = prof_nk_reg_t'(byte_merge(prof_nk_rd, apb_pwdata, apb_wr_mask));
+  assign prof_ctl_wr = prof_ctl_reg_t'(byte_merge(prof_ctl_rd, apb_pwdata, apb_wr_mask));
+
+  always_comb begin
+    shadow_d = shadow_q;
+    if (wr_prof_nk) begin
+      shadow_d.n = prof_nk_wr.n;
+      shadow_d.k = prof_nk_wr.k;
+    end
+    if (wr_prof_ctl) begin
+      shadow_d.tag = prof_ctl_wr.tag;
+      shadow_d.hbank = crs_hbank_e'(prof_ctl_wr.hbank);
+      shadow_d.soft_en = prof_ctl_wr.soft_en;
+      shadow_d.eta = prof_ctl_wr.eta;
+      shadow_d.t = prof_ctl_wr.t;
+    end
+  end
+
+  assign shadow_en = wr_prof_nk || wr_prof_ctl;
+
+  // The field rules are checked as the shadow is written, so a commit only
+  // looks up one flop. The bank rule stays at the commit because bank valid
+  // bits can change after the shadow write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= RESET_PROFILE;
+      shadow_ok_q <= prof_fields_ok(
+          RESET_PROFILE.n, RESET_PROFILE.k, RESET_PROFILE.t, RESET_PROFILE.eta
+      );
+    end else if (shadow_en) begin
+      shadow_q <= shadow_d;
+      shadow_ok_q <= prof_fields_ok(shadow_d.n, shadow_d.k, shadow_d.t, shadow_d.eta);
+    end
+  end
+
+  // header banks, none valid in this release
+  assign regs_front_hbank_valid_q = '0;
+
+  // commit
+
+  always_comb begin
+    case (shadow_q.hbank)
+      HBANK_NONE: hbank_ok = 1'b1;
+      HBANK_0: hbank_ok = regs_front_hbank_valid_q[0];
+      HBANK_1: hbank_ok = regs_front_hbank_valid_q[1];
+      default: hbank_ok = 1'b0;
+    endcase
+  end
+
+  assign commit_wr = commit_reg_t'(apb_pwdata & apb_wr_mask);
+  assign commit_req = wr_commit && (commit_wr.rx || commit_wr.tx);
+  assign commit_refused = commit_req && !(shadow_ok_q && hbank_ok);
+  assign front_load = commit_req && !commit_refused && commit_wr.rx;
+  assign enc_load = commit_req && !commit_refused && commit_wr.tx;
+
+  // datapath-side flops, reset on an edge
+  // The first cycle out of reset sends one pulse to each direction, so both
+  // datapaths adopt the reset profile at their next boundary.
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      boot_done_q <= 1'b0;
+    end else if (!boot_done_q) begin
+      boot_done_q <= 1'b1;
+    end
+  end
+
+  assign front_pulse_d = front_load || !boot_done_q;
+  assign enc_pulse_d   = enc_load || !boot_done_q;
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      regs_front_commit_q <= 1'b0;
+    end else if (front_pulse_d || regs_front_commit_q) begin
+      regs_front_commit_q <= front_pulse_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      regs_enc_commit_q <= 1'b0;
+    end else if (enc_pulse_d || regs_enc_commit_q) begin
+      regs_enc_commit_q <= enc_pulse_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      regs_front_prof_q <= RESET_PROFILE;
+    end else if (front_load) begin
+      regs_front_prof_q <= shadow_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      regs_enc_prof_q <= RESET_PROFILE;
+    end else if (enc_load) begin
+      regs_enc_prof_q <= shadow_q;
+    end
+  end
+
+  // counter increments
+  assign evt_eop = out_regs_evt_valid_q && out_regs_evt_q.eop;
+
+  always_comb begin
+    cnt_inc = '0;
+    cnt_inc[CntCw] = IncW'(evt_eop);
+    if (evt_eop && (out_regs_evt_q.eop_kind == KIND_PAYLOAD) && !out_regs_evt_q.uncorr) begin
+      cnt_inc[CntCorr] = out_regs_evt_q.corr_cnt;
+    end
+    cnt_inc[CntRescue] = IncW'(evt_eop && out_regs_evt_q.rescued);
+    cnt_inc[CntTimeout] = IncW'(evt_eop && out_regs_evt_q.timeout);
+    cnt_inc[CntFail] = IncW'(evt_eop && out_regs_evt_q.uncorr);
+    cnt_inc[CntFraming] = IncW'(out_regs_evt_valid_q && out_regs_evt_q.abort)
+        + IncW'(out_regs_evt_valid_q && out_regs_evt_q.rej);
+    cnt_inc[CntOverrun] = IncW'(evt_eop && out_regs_evt_q.overrun);
+  end
+
+  assign clear_wr  = clear_reg_t'(apb_pwdata & apb_wr_mask);
+  assign cnt_clear = wr_cnt_clear ? clear_wr.clear : '0;
+
+  // saturating counters
+  // A clear in the cycle of an event leaves the event's increment.
+  for (genvar cnt = 0; cnt < CntNum; cnt++) begin : g_cnt
+    logic [CountW:0] sum;
+
+    assign sum = {1'b0, cnt_q[cnt]} + (CountW + 1)'(cnt_inc[cnt]);
+    assign cnt_en[cnt] = cnt_clear[cnt] || (cnt_inc[cnt] != '0);
+
+    always_comb begin
+      if (cnt_clear[cnt]) begin
+        cnt_d[cnt] = CountW'(cnt_inc[cnt]);
+      end else if (sum[CountW]) begin
+        cnt_d[cnt] = '1;
+      end else begin
+        cnt_d[cnt] = sum[CountW-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cnt_q[cnt] <= '0;
+      end else if (cnt_en[cnt]) begin
+        cnt_q[cnt] <= cnt_d[cnt];
+      end
+    end
+  end
+
+  // interrupt status and enable
+  assign irq_set[IrqFail] = evt_eop && out_regs_evt_q.uncorr;
+  assign irq_set[IrqTimeout] = evt_eop && out_regs_evt_q.timeout;
+  assign irq_set[IrqFraming] = out_regs_evt_valid_q && (out_regs_evt_q.abort || out_regs_evt_q.rej);
+  assign irq_set[IrqOverrun] = evt_eop && out_regs_evt_q.overrun;
+
+  assign irq_wr = irq_reg_t'(apb_pwdata & apb_wr_mask);
+  assign irq_clear = wr_irq_status ? irq_wr.bits : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_status_en = (irq_set != '0) || (irq_clear != '0);
+  assign irq_enable_wr = irq_reg_t'(byte_merge(APB_DATA_W'(irq_enable_q), apb_pwdata, apb_wr_mask));
+  assign irq_enable_d = wr_irq_enable ? irq_enable_wr.bits : irq_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if (irq_status_en) begin
+      irq_status_q <= irq_status_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (wr_irq_enable) begin
+      irq_enable_q <= irq_enable_d;
+    end
+  end
+
+  // irq follows the registers in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else if (irq_status_en || wr_irq_enable) begin
+      irq_q <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // read data
+  assign id_rd = '{magic: IdMagic, sym_bits: 8'(GF_M), beat_syms: 8'(BEAT_SYMS)};
+  assign build_rd = '{
+          pad_top: '0,
+          par_max: 6'(PAR_MAX),
+          pad_eta: 1'b0,
+          eta_max: 3'(ETA_MAX),
+          pad_n: '0,
+          n_max: 10'(N_MAX)
+      };
+  assign status_rd = '{
+          pad: '0,
+          bank_valid: regs_front_hbank_valid_q,
+          tx_pend: enc_regs_pend_q,
+          rx_pend: front_regs_pend_q,
+          tx_tag: enc_regs_cur_tag_q,
+          rx_tag: front_regs_cur_tag_q
+      };
+
+  always_comb begin
+    rd_data = '0;
+    addr_mapped = 1'b1;
+    case (apb_paddr)
+      AddrId: rd_data = id_rd;
+      AddrBuild: rd_data = build_rd;
+      AddrProfNk: rd_data = prof_nk_rd;
+      AddrProfCtl: rd_data = prof_ctl_rd;
+      AddrCommit: rd_data = '0;
+      AddrStatus: rd_data = status_rd;
+      AddrIrqStatus: rd_data = APB_DATA_W'(irq_status_q);
+      AddrIrqEnable: rd_data = APB_DATA_W'(irq_enable_q);
+      AddrCntCw: rd_data = cnt_q[CntCw];
+      AddrCntCorr: rd_data = cnt_q[CntCorr];
+      AddrCntRescue: rd_data = cnt_q[CntRescue];
+      AddrCntTimeout: rd_data = cnt_q[CntTimeout];
+      AddrCntFail: rd_data = cnt_q[CntFail];
+      AddrCntFraming: rd_data = cnt_q[CntFraming];
+      AddrCntOverrun: rd_data = cnt_q[CntOverrun];
+      AddrCntClear: rd_data = '0;
+      default: addr_mapped = 1'b0;
+    endcase
+  end
+
+  assign apb_prdata  = rd_data;
+  assign apb_pslverr = apb_access && (!addr_mapped || commit_refused);
+
+endmodule
