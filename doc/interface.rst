@@ -407,6 +407,39 @@ follow. The profile tag of every codeword appears at its start and end in
 shows the current tag of each direction. A rejected strobe reports the tag of
 the profile current at the strobe.
 
+Soft decoding of payload codewords
+----------------------------------
+
+A payload codeword whose hard decode fails is given to the Chase engine when its
+profile has soft enable set and eta above zero. The engine works from the
+symbol confidences and second-best symbols of the codeword.
+
+* The least-reliable symbols are the eta symbols of the codeword with the lowest
+  confidence, the earlier symbol first among equal confidences. LRS 0 is the
+  first of them in that order.
+* Test pattern p, for p from 1 to 2^eta − 1, replaces LRS i by its second-best
+  symbol for every bit i set in p. Pattern 0 is the received word, whose hard
+  decode has already failed.
+* Each test word is hard decoded with the rules of the hard decoder (the
+  unique codeword of the shortened code within t errors, or a failure). A
+  successful decode is a candidate.
+* The score of a candidate is the sum of the confidences of the symbols in the
+  union of its flipped LRS positions and the positions its decode corrected,
+  each position counted once.
+* The candidate with the lowest score wins, and the lowest pattern index wins
+  among equal scores. The winning word is released with ``rescued`` set,
+  ``uncorr`` clear and ``corr_cnt`` equal to the number of symbols that differ
+  from the received word.
+* When no pattern gives a candidate, the codeword is released as received with
+  ``uncorr`` set.
+
+The engine holds four codewords at a time. It completes every soft decode
+within the fixed latency when failing codewords arrive at most b in a row,
+followed by at least 31·b codewords whose hard decode succeeds, for b up to 4.
+A failing codeword that the engine cannot take, or whose result is not ready
+when the codeword is released, is released as received with ``uncorr`` and
+``timeout`` set. A soft decode never replaces a successful hard decode.
+
 Header codes
 ------------
 

@@ -168,6 +168,14 @@ package crs_pkg;
   localparam int unsigned RX_OUT_USER_W = $bits(crs_rx_tuser_t);
   localparam int unsigned TX_OUT_USER_W = $bits(crs_tx_tuser_t);
 
+  // one least-reliable symbol of a payload codeword
+  typedef struct packed {
+    logic [N_W-1:0]       offset;
+    logic [SYM_W_MAX-1:0] hard;
+    logic [SYM_W_MAX-1:0] second;
+    logic [CONF_W-1:0]    conf;
+  } crs_lrs_t;
+
   // soft-engine result merged into a queue entry
   typedef struct packed {
     logic [QIDX_W-1:0] entry;
