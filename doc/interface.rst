@@ -62,7 +62,8 @@ coefficient of x^(n-1-j) of the codeword polynomial. The generator polynomial of
 a profile with t is the product of (x + alpha^(FCR+i)) for i from 0 to 2t-1. The
 encoder is systematic: the first k symbols are the message, the last 2t symbols
 are the remainder of m(x) x^(2t) divided by g(x). This is the convention of
-``galois.ReedSolomon(n, k, c=FCR)`` on the field built from ``GF_POLY``.
+``galois.ReedSolomon(2^m − 1, 2^m − 1 − 2t, c=FCR)`` on the field built from
+``GF_POLY``, used in its shortened mode with k-symbol messages.
 
 A profile with n below 2^m - 1 is a shortened code. The hard decoder returns the
 unique codeword of the shortened code within t symbol errors of the received
@@ -232,7 +233,6 @@ accepted beats carry symbols, and a cycle without a transfer is an idle cycle.
   codeword and the start of the next.
 * A header codeword must start at symbol 0. Header decoding needs a valid H bank
   (see Header codes).
-* A payload start strobe with ``sop_idx`` at or above W is rejected.
 * Symbols outside every codeword pass through unchanged.
 
 The following are framing errors. A codeword closed by a framing error is
@@ -242,14 +242,16 @@ of the output beat that closes it carries its tag and kind.
 * A start strobe while a codeword is open aborts the open codeword in the
   strobe's beat. Symbols of that beat before ``sop_idx`` belong to the aborted
   codeword.
-* A codeword that sees more than ``CW_GAP_MAX`` = 8 idle cycles between its
-  strobe and its last symbol is aborted in its ninth idle cycle. That cycle
-  leaves the output as a beat with ``nodata`` set.
+* A codeword that sees more than ``CW_GAP_MAX`` = 8 idle cycles in total
+  between its strobe and its last symbol is aborted in its ninth idle cycle.
+  That cycle leaves the output as a beat with ``nodata`` set.
 * A header strobe that is not at symbol 0, a strobe with ``sop_idx`` of W or
   more, or a header strobe under a profile whose H bank is none or not valid is
   rejected: it opens no codeword, and its output beat has ``rej`` set, with the
   strobe's index, kind and the adopted profile's tag in the ``sop_*`` fields.
-  A rejected strobe still aborts a codeword that is open.
+  A rejected strobe still aborts a codeword that is open. When its
+  ``sop_idx`` is W or more, every symbol of its beat belongs to the aborted
+  codeword.
 
 A header whose last beat comes fewer than ``CW_MIN_CYCLES`` = 11 cycles after
 the last beat of the previous header that was taken for decoding is an
@@ -488,7 +490,9 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - ``STATUS``
      - RO
      - [7:0] receive current tag, [15:8] transmit current tag, [16] receive
-       pending, [17] transmit pending, [18] bank 0 valid, [19] bank 1 valid
+       pending, [17] transmit pending, [18] bank 0 valid, [19] bank 1 valid.
+       Bits 17:0 show the datapaths' own state and have no reset value of their
+       own.
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
@@ -566,8 +570,8 @@ abandoned, and the receive output stays low from the assertion until the first
 beat accepted after the release reaches it. Both input treadies are low during
 the reset. After the release each datapath takes the last committed profile of
 its direction (the reset profile if none was committed) as its current profile,
-before its tready rises. Registers, pending commits and counters survive
-``rst_n``.
+before its tready rises, and nothing is pending. Registers and counters
+survive ``rst_n``.
 
 ``presetn`` resets the register block alone. The shadow profile returns to the
 reset profile, counters and interrupt status clear, and ``apb_pready`` is low
