@@ -1,0 +1,142 @@
+from .channel import levels_for
+
+
+class PcsStream:
+    """Receive input schedule: codewords placed on a symbol stream, W symbols a beat, with idle cycles.
+
+    Positions are counted over beats only. Symbols that no call placed are random filler, and
+    their owner is None.
+    """
+
+    def __init__(self, build, rng):
+        self.build = build
+        self.rng = rng
+        self._beats = []
+        self._idles = {}
+        self._pos = 0
+        self.items = []
+
+    @property
+    def position(self):
+        return self._pos
+
+    def _beat(self, index):
+        w, m = self.build.w, self.build.m
+        while len(self._beats) <= index:
+            self._beats.append(dict(hard=[None] * w, levels=[None] * (w * m), sop=0, sop_idx=0,
+                                    kind=0, owner=[None] * w))
+        return self._beats[index]
+
+    def add(self, symbols, levels=None, kind=0, start_idx=None, idle_after_beats=None, sop_idx=None,
+            skip_beats=0, strobe=True, confidence=3):
+        """Place a codeword (or any run of symbols) and its strobe.
+
+        start_idx None puts the first symbol right after the previous one placed. Otherwise the
+        first symbol goes to that index of the current beat when it is still free, else of the
+        next beat. skip_beats adds whole filler beats first. A beat that already has a strobe is
+        skipped. sop_idx overrides the strobe's index (for example W or more to have it
+        rejected). idle_after_beats maps a beat offset from the strobe's beat to the number of
+        idle cycles inserted after that beat. Returns the item's placement.
+        """
+        w, m = self.build.w, self.build.m
+        symbols = [int(s) for s in symbols]
+        if levels is None:
+            levels = levels_for(symbols, m, confidence, self.rng) if symbols else []
+        levels = [int(v) for v in levels]
+        if len(levels) != len(symbols) * m:
+            raise ValueError("levels must hold m values a symbol")
+
+        # start position
+        pos = self._pos
+        if start_idx is not None:
+            if not 0 <= start_idx < w:
+                raise ValueError("start_idx must lie inside a beat")
+            beat, idx = divmod(pos, w)
+            if idx > start_idx:
+                beat += 1
+            pos = beat * w + start_idx
+        pos += skip_beats * w
+        if strobe:
+            while self._beat(pos // w)["sop"]:
+                pos = (pos // w + 1) * w + (start_idx or 0)
+
+        # symbols
+        number = len(self.items)
+        for offset, symbol in enumerate(symbols):
+            beat, idx = divmod(pos + offset, w)
+            record = self._beat(beat)
+            record["hard"][idx] = symbol
+            record["levels"][idx * m:(idx + 1) * m] = levels[offset * m:(offset + 1) * m]
+            record["owner"][idx] = number
+
+        # strobe
+        first_beat = pos // w
+        head = self._beat(first_beat)
+        if strobe:
+            head["sop"] = 1
+            head["sop_idx"] = pos % w if sop_idx is None else sop_idx
+            head["kind"] = kind
+        for offset, count in (idle_after_beats or {}).items():
+            self._idles[first_beat + offset] = self._idles.get(first_beat + offset, 0) + count
+
+        end = pos + max(len(symbols), 1) - 1
+        item = dict(number=number, first_beat=first_beat, start_idx=pos % w,
+                    sop_idx=head["sop_idx"] if strobe else None, kind=kind,
+                    last_beat=end // w, last_idx=end % w, length=len(symbols))
+        self.items.append(item)
+        self._pos = pos + len(symbols)
+        return item
+
+    def strobe(self, sop_idx, kind=0, beat=None):
+        """A strobe that carries no symbols of its own, on the beat of the next free symbol by default."""
+        index = self._pos // self.build.w if beat is None else beat
+        while self._beat(index)["sop"]:
+            index += 1
+        record = self._beat(index)
+        record["sop"] = 1
+        record["sop_idx"] = sop_idx
+        record["kind"] = kind
+        return index
+
+    def fill(self, count):
+        """Leave count filler symbols before the next item."""
+        self._pos += count
+
+    def idle(self, count, after_beat=None):
+        """Idle cycles after a beat, by default the beat of the last symbol placed."""
+        if after_beat is None:
+            after_beat = max(self._pos - 1, 0) // self.build.w
+        self._beat(after_beat)
+        self._idles[after_beat] = self._idles.get(after_beat, 0) + count
+
+    def cycles(self):
+        """One entry a cycle: None for an idle cycle, else dict(hard, levels, sop, sop_idx, kind, owner)."""
+        order, m = self.build.order, self.build.m
+        rng = self.rng
+        schedule = []
+        for index, record in enumerate(self._beats):
+            hard = list(record["hard"])
+            levels = list(record["levels"])
+            for idx, symbol in enumerate(hard):
+                if symbol is None:
+                    hard[idx] = int(rng.integers(0, order))
+                    levels[idx * m:(idx + 1) * m] = levels_for([hard[idx]], m, None, rng)
+            schedule.append(dict(hard=hard, levels=levels, sop=record["sop"],
+                                 sop_idx=record["sop_idx"], kind=record["kind"],
+                                 owner=list(record["owner"])))
+            schedule.extend([None] * self._idles.get(index, 0))
+        return schedule
+
+
+def feed(model, schedule, first_edge=0, finish_idles=0):
+    """Drive a schedule into an RxModel, one edge a cycle. Returns the edge after the last cycle."""
+    edge = first_edge
+    for item in schedule:
+        if item is not None:
+            model.beat(edge, item["hard"], item["levels"], sop=item["sop"], sop_idx=item["sop_idx"],
+                       kind=item["kind"])
+        edge += 1
+    if finish_idles:
+        model.finish(edge + finish_idles - 1)
+        edge += finish_idles
+    return edge

@@ -1,0 +1,216 @@
+from .build import PAR_MAX
+from .profile import Profile
+
+ID = 0x000
+BUILD = 0x004
+PROF_NK = 0x010
+PROF_CTL = 0x014
+COMMIT = 0x018
+STATUS = 0x01C
+IRQ_STATUS = 0x020
+IRQ_ENABLE = 0x024
+CNT_CW = 0x030
+CNT_CORR = 0x034
+CNT_RESCUE = 0x038
+CNT_TIMEOUT = 0x03C
+CNT_FAIL = 0x040
+CNT_FRAMING = 0x044
+CNT_OVERRUN = 0x048
+CNT_CLEAR = 0x04C
+
+COUNTERS = (CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN)
+COUNTER_NAMES = dict(zip(COUNTERS, ("cw", "corr", "rescue", "timeout", "fail", "framing", "overrun")))
+REGISTERS = (ID, BUILD, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE) + COUNTERS + (CNT_CLEAR,)
+
+PROF_NK_MASK = 0x03FF_03FF
+PROF_CTL_MASK = 0xFF03_171F
+IRQ_MASK = 0xF
+COUNT_MAX = (1 << 32) - 1
+
+IRQ_UNCORR = 1 << 0
+IRQ_TIMEOUT = 1 << 1
+IRQ_FRAMING = 1 << 2
+IRQ_OVERRUN = 1 << 3
+
+DIRECTIONS = ("rx", "tx")
+
+
+def strobe_mask(strb):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+class RegModel:
+    """APB register block: shadow and commits, STATUS, counters and interrupt."""
+
+    def __init__(self, build):
+        self.build = build
+        self._models = {}
+        self.reset()
+
+    def reset(self, datapath=True):
+        """Both resets by default, as at power-on. With datapath cleared, presetn alone: the datapath
+        takes the reset profile at its next boundary, so both directions show it pending."""
+        reset_profile = self.build.reset_profile
+        self.prof_nk = reset_profile.nk_word()
+        self.prof_ctl = reset_profile.ctl_word()
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.counters = {address: 0 for address in COUNTERS}
+        self._events = []
+        self._committed = {d: reset_profile for d in DIRECTIONS}
+        if datapath:
+            self._current = {d: reset_profile for d in DIRECTIONS}
+            self._pending = {d: None for d in DIRECTIONS}
+        else:
+            self._pending = {d: reset_profile for d in DIRECTIONS}
+        self.last_commit = None
+
+    # datapath view
+    def attach(self, direction, model):
+        """Take STATUS current tag and pending bit from a datapath model (RxModel or TxModel)."""
+        self._models[direction] = model
+
+    def adopt(self, direction):
+        if self._pending[direction] is not None:
+            self._current[direction] = self._pending[direction]
+            self._pending[direction] = None
+
+    def datapath_reset(self):
+        for direction in DIRECTIONS:
+            self._current[direction] = self._committed[direction]
+            self._pending[direction] = None
+
+    def current(self, direction):
+        model = self._models.get(direction)
+        return model.current_profile if model else self._current[direction]
+
+    def pending(self, direction):
+        model = self._models.get(direction)
+        return model.pending if model else self._pending[direction]
+
+    def committed(self, direction):
+        return self._committed[direction]
+
+    def shadow(self):
+        return Profile.from_words(self.prof_nk, self.prof_ctl)
+
+    # apb access, where unaligned addresses are taken as outside the map
+    def read(self, addr, edge=None):
+        """Returns (data, pslverr). Releases at `edge` itself are not yet seen."""
+        self.flush(edge)
+        addr &= 0x3FFF
+        if addr not in REGISTERS:
+            return 0, True
+        build = self.build
+        if addr == ID:
+            return 0xC5EC << 16 | (build.m & 0xFF) << 8 | (build.w & 0xFF), False
+        if addr == BUILD:
+            return (build.n_max & 0x3FF) | (build.eta_max & 0x7) << 12 | (PAR_MAX & 0x3F) << 16, False
+        if addr == PROF_NK:
+            return self.prof_nk, False
+        if addr == PROF_CTL:
+            return self.prof_ctl, False
+        if addr == STATUS:
+            value = self.current("rx").tag & 0xFF | (self.current("tx").tag & 0xFF) << 8
+            value |= int(self.pending("rx") is not None) << 16
+            value |= int(self.pending("tx") is not None) << 17
+            return value, False
+        if addr == IRQ_STATUS:
+            return self.irq_status, False
+        if addr == IRQ_ENABLE:
+            return self.irq_enable, False
+        if addr in COUNTERS:
+            return self.counters[addr], False
+        return 0, False
+
+    def write(self, addr, data, strb=0xF, edge=None):
+        """Returns pslverr. A clear at `edge` acts before releases at the same edge."""
+        self.flush(edge)
+        addr &= 0x3FFF
+        if addr not in REGISTERS:
+            return True
+        mask = strobe_mask(strb)
+        data &= 0xFFFF_FFFF
+        if addr == PROF_NK:
+            self.prof_nk = (self.prof_nk & ~mask | data & mask) & PROF_NK_MASK
+        elif addr == PROF_CTL:
+            self.prof_ctl = (self.prof_ctl & ~mask | data & mask) & PROF_CTL_MASK
+        elif addr == IRQ_ENABLE:
+            self.irq_enable = (self.irq_enable & ~mask | data & mask) & IRQ_MASK
+        elif addr == IRQ_STATUS:
+            self.irq_status &= ~(data & mask)
+        elif addr == CNT_CLEAR:
+            clear = data & mask
+            for index, counter in enumerate(COUNTERS):
+                if clear >> index & 1:
+                    self.counters[counter] = 0
+        elif addr == COMMIT:
+            return self._commit(data & mask & 0x3)
+        return False
+
+    def _commit(self, directions):
+        # assumption: a write naming no direction is no commit, so it is never refused
+        if not directions:
+            return False
+        profile = self.shadow()
+        if not profile.check(self.build):
+            return True
+        for bit, direction in enumerate(DIRECTIONS):
+            if directions >> bit & 1:
+                self._committed[direction] = profile
+                self._pending[direction] = profile
+        self.last_commit = (directions, profile)
+        return False
+
+    # release side
+    def release(self, out):
+        """Count one m_axis_rx beat. Queued until an access at a later edge, or applied at once."""
+        self._events.append(out)
+
+    def irq(self, edge=None):
+        self.flush(edge, inclusive=True)
+        return bool(self.irq_status & self.irq_enable)
+
+    def counter(self, name):
+        self.flush()
+        address = {v: k for k, v in COUNTER_NAMES.items()}[name]
+        return self.counters[address]
+
+    def flush(self, edge=None, inclusive=False):
+        """Apply queued releases before `edge` (through it when inclusive), or all of them."""
+        keep = []
+        for out in self._events:
+            due = edge is None or out.edge < edge or (inclusive and out.edge == edge)
+            if due:
+                self._count(out.tuser)
+            else:
+                keep.append(out)
+        self._events = keep
+
+    def _count(self, tuser):
+        payload_eop = tuser.get("eop", 0) and not tuser.get("eop_kind", 0)
+        steps = {
+            CNT_CW: tuser.get("eop", 0),
+            CNT_CORR: tuser.get("corr_cnt", 0) if payload_eop else 0,
+            CNT_RESCUE: tuser.get("rescued", 0),
+            CNT_TIMEOUT: tuser.get("timeout", 0),
+            CNT_FAIL: tuser.get("uncorr", 0),
+            # assumption: a rejected strobe that aborts a codeword is two framing errors
+            CNT_FRAMING: tuser.get("abort", 0) + tuser.get("rej", 0),
+            CNT_OVERRUN: tuser.get("overrun", 0),
+        }
+        for address, step in steps.items():
+            if step:
+                self.counters[address] = min(COUNT_MAX, self.counters[address] + step)
+        if tuser.get("uncorr", 0):
+            self.irq_status |= IRQ_UNCORR
+        if tuser.get("timeout", 0):
+            self.irq_status |= IRQ_TIMEOUT
+        if tuser.get("abort", 0) or tuser.get("rej", 0):
+            self.irq_status |= IRQ_FRAMING
+        if tuser.get("overrun", 0):
+            self.irq_status |= IRQ_OVERRUN

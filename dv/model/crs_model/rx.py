@@ -1,0 +1,261 @@
+import bisect
+from dataclasses import dataclass
+
+from .build import CW_GAP_MAX, LATENCY
+from .rs import RsCode
+from .tuser import rx_tuser_zero
+
+KIND_PAYLOAD = 0
+KIND_HEADER = 1
+
+
+@dataclass
+class RxOut:
+    edge: int
+    nodata: int
+    data: list
+    tuser: dict
+
+
+class _Codeword:
+    def __init__(self, profile, kind, sop_idx, edge):
+        self.profile = profile
+        self.kind = kind
+        self.sop_idx = sop_idx
+        self.start_edge = edge
+        self.end_edge = None
+        self.eop_idx = None
+        self.received = []
+        self.levels = []
+        self.segments = []
+        self.gaps = 0
+        self.state = "open"
+        self.abort = None
+        self.status = dict(corr_cnt=0, uncorr=0, rescued=0, timeout=0, lowconf=0, overrun=0)
+        self.released = None
+        self.positions = []
+        self.soft_due = False
+
+    def report(self):
+        return dict(tag=self.profile.tag, kind=self.kind, profile=self.profile,
+                    start_edge=self.start_edge, end_edge=self.end_edge, sop_idx=self.sop_idx,
+                    eop_idx=self.eop_idx, state=self.state, abort=self.abort,
+                    received=list(self.received), levels=list(self.levels),
+                    released=list(self.released if self.released is not None else self.received),
+                    positions=list(self.positions), soft_due=self.soft_due, gaps=self.gaps,
+                    release_edge=None if self.end_edge is None else self.end_edge + LATENCY,
+                    **self.status)
+
+
+class RxModel:
+    """Receive framing, profile adoption and hard decoding, one call per accepted beat."""
+
+    def __init__(self, build, current_profile, last_committed=None):
+        self.build = build
+        self._current = current_profile
+        self._pending = None
+        self.last_committed = last_committed if last_committed is not None else current_profile
+        self._commits = []
+        self._time = None
+        self._open = None
+        self._beats = []
+        self._codewords = []
+        self._rejected = []
+        self._codes = {}
+
+    # profile state
+    @property
+    def current_profile(self):
+        return self._current
+
+    @property
+    def pending(self):
+        """Latest commit not yet adopted, counting commits whose edge has not been reached."""
+        if self._commits:
+            return self._commits[-1][1]
+        return self._pending
+
+    @property
+    def open_codeword(self):
+        return self._open.report() if self._open else None
+
+    def commit(self, edge, profile):
+        if self._time is not None and edge < self._time:
+            raise ValueError(f"commit at edge {edge} is behind the model at edge {self._time}")
+        edges = [c for c, _ in self._commits]
+        self._commits.insert(bisect.bisect_right(edges, edge), (edge, profile))
+
+    # input
+    def beat(self, edge, hard, levels, sop=False, sop_idx=0, kind=0):
+        w, m = self.build.w, self.build.m
+        if self._time is not None and edge <= self._time:
+            raise ValueError(f"beat at edge {edge} is not after edge {self._time}")
+        if len(hard) != w or len(levels) != w * m:
+            raise ValueError("a beat holds W symbols and W*m levels")
+        if not 0 <= sop_idx < 64:
+            raise ValueError("sop_idx is a 6-bit field")
+        self._advance(edge)
+        self._time = edge
+
+        out = RxOut(edge + LATENCY, 0, [int(s) for s in hard], rx_tuser_zero())
+        self._beats.append(out)
+        levels = [int(v) for v in levels]
+
+        if not sop:
+            if self._open:
+                self._consume(out, levels, 0, w, edge)
+            return
+
+        # symbols ahead of the strobe still belong to the open codeword
+        split = min(sop_idx, w)
+        if self._open:
+            self._consume(out, levels, 0, split, edge)
+        if self._open:
+            self._abort(out.tuser, "strobe", edge)
+
+        # assumption: a rejected strobe adopts the pending profile as a start would
+        self._adopt()
+        profile = self._current
+        tuser = out.tuser
+        tuser["sop_idx"] = sop_idx
+        tuser["sop_kind"] = kind
+        tuser["sop_tag"] = profile.tag
+
+        # no H bank is valid in this release, so every header strobe is rejected
+        if kind == KIND_HEADER or sop_idx >= w:
+            tuser["rej"] = 1
+            self._rejected.append(dict(edge=edge, sop_idx=sop_idx, kind=kind, tag=profile.tag))
+            return
+        tuser["sop"] = 1
+        self._open = _Codeword(profile, kind, sop_idx, edge)
+        self._codewords.append(self._open)
+        self._consume(out, levels, sop_idx, w, edge)
+
+    def finish(self, edge):
+        """Apply idle cycles and commits up to and including `edge`. Can be called again later."""
+        self._advance(edge + 1)
+        self._time = edge if self._time is None else max(self._time, edge)
+
+    def reset(self, edge):
+        """rst_n seen at rising edge `edge`: unsampled output and the open codeword are dropped."""
+        self._advance(edge)
+        self._beats = [out for out in self._beats if out.edge < edge]
+        if self._open:
+            self._open.state = "discarded"
+            self._open.end_edge = edge
+            self._open = None
+        self._current = self.last_committed
+        self._pending = None
+        self._time = edge if self._time is None else max(self._time, edge)
+
+    # output
+    def outputs(self):
+        return [RxOut(out.edge, out.nodata, list(out.data), dict(out.tuser)) for out in self._beats]
+
+    def codewords(self):
+        return [cw.report() for cw in self._codewords]
+
+    def rejected(self):
+        return [dict(r) for r in self._rejected]
+
+    # internals
+    def _code(self, profile):
+        key = (profile.n, profile.k)
+        if key not in self._codes:
+            self._codes[key] = RsCode(self.build, profile)
+        return self._codes[key]
+
+    def _adopt(self):
+        if self._pending is not None:
+            self._current = self._pending
+            self._pending = None
+
+    def _advance(self, edge):
+        while self._commits and self._commits[0][0] < edge:
+            commit_edge, profile = self._commits.pop(0)
+            self._idle_until(commit_edge)
+            self._pending = profile
+            self.last_committed = profile
+            # assumption: with nothing open the commit is taken at once, inside the two-cycle window
+            if self._open is None:
+                self._adopt()
+        self._idle_until(edge - 1)
+
+    def _idle_until(self, edge):
+        if self._time is None:
+            self._time = edge
+            return
+        if edge <= self._time:
+            return
+        count = edge - self._time
+        cw = self._open
+
+        # assumption: idle cycles add up over the codeword's life, they need not be consecutive
+        if cw:
+            allowed = CW_GAP_MAX - cw.gaps
+            if count > allowed:
+                cw.gaps = CW_GAP_MAX + 1
+                self._gap_abort(self._time + allowed + 1)
+            else:
+                cw.gaps += count
+        self._time = edge
+
+    def _gap_abort(self, edge):
+        w = self.build.w
+        out = RxOut(edge + LATENCY, 1, [0] * w, rx_tuser_zero())
+        out.tuser["nodata"] = 1
+        self._beats.append(out)
+        self._abort(out.tuser, "gap", edge)
+
+    def _abort(self, tuser, reason, edge):
+        cw = self._open
+        tuser["abort"] = 1
+        tuser["abort_kind"] = cw.kind
+        tuser["abort_tag"] = cw.profile.tag
+        cw.state = "aborted"
+        cw.abort = reason
+        cw.end_edge = edge
+        cw.released = list(cw.received)
+        self._open = None
+
+    def _consume(self, out, levels, start, stop, edge):
+        cw = self._open
+        m = self.build.m
+        take = min(stop - start, cw.profile.n - len(cw.received))
+        if take <= 0:
+            return
+        cw.received.extend(out.data[start:start + take])
+        cw.levels.extend(levels[start * m:(start + take) * m])
+        cw.segments.append((out, start, take))
+        if len(cw.received) == cw.profile.n:
+            self._close(out, start + take - 1, edge)
+
+    def _close(self, out, eop_idx, edge):
+        cw = self._open
+        profile = cw.profile
+        result = self._code(profile).decode(cw.received)
+        cw.state = "decoded"
+        cw.end_edge = edge
+        cw.eop_idx = eop_idx
+        cw.status["uncorr"] = int(not result.ok)
+        cw.status["corr_cnt"] = result.changed
+        cw.positions = result.positions
+        cw.released = result.word if result.ok else list(cw.received)
+
+        # assumption: soft decoding is only due when hard decoding fails, and its outcome is not modelled
+        cw.soft_due = bool(profile.soft_en) and not result.ok
+
+        # corrections go back into the beats in place
+        if result.changed:
+            offset = 0
+            for beat, start, take in cw.segments:
+                beat.data[start:start + take] = cw.released[offset:offset + take]
+                offset += take
+
+        tuser = out.tuser
+        tuser["eop"] = 1
+        tuser["eop_idx"] = eop_idx
+        tuser["eop_kind"] = cw.kind
+        tuser["eop_tag"] = profile.tag
+        tuser.update(cw.status)
+        self._open = None

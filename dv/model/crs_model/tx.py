@@ -1,0 +1,117 @@
+import bisect
+
+from .rs import RsCode
+
+
+class TxModel:
+    """Transmit message cutting, profile adoption and encoding, one call per accepted beat."""
+
+    def __init__(self, build, current_profile, last_committed=None):
+        self.build = build
+        self._current = current_profile
+        self._pending = None
+        self.last_committed = last_committed if last_committed is not None else current_profile
+        self._commits = []
+        self._time = None
+        self._message = None
+        self._records = []
+        self._epoch = 0
+        self._codes = {}
+
+    @property
+    def current_profile(self):
+        return self._current
+
+    @property
+    def pending(self):
+        if self._commits:
+            return self._commits[-1][1]
+        return self._pending
+
+    def commit(self, edge, profile):
+        if self._time is not None and edge < self._time:
+            raise ValueError(f"commit at edge {edge} is behind the model at edge {self._time}")
+        edges = [c for c, _ in self._commits]
+        self._commits.insert(bisect.bisect_right(edges, edge), (edge, profile))
+
+    def beat(self, edge, symbols):
+        if self._time is not None and edge <= self._time:
+            raise ValueError(f"beat at edge {edge} is not after edge {self._time}")
+        if len(symbols) != self.build.w:
+            raise ValueError("a beat holds W symbols")
+        self._advance(edge)
+        self._time = edge
+        for symbol in symbols:
+            if self._message is None:
+                self._adopt()
+                self._message = dict(profile=self._current, symbols=[], start_edge=edge,
+                                     end_edge=None, epoch=self._epoch)
+                self._records.append(self._message)
+            message = self._message
+            message["symbols"].append(int(symbol))
+            if len(message["symbols"]) == message["profile"].k:
+                message["end_edge"] = edge
+                message["codeword"] = self._code(message["profile"]).encode(message["symbols"])
+                self._message = None
+
+    def finish(self, edge):
+        self._advance(edge + 1)
+        self._time = edge if self._time is None else max(self._time, edge)
+
+    def reset(self, edge):
+        """rst_n seen at rising edge `edge`: the partial message is dropped and a new output stream starts."""
+        self._advance(edge)
+        if self._message is not None:
+            self._records.remove(self._message)
+            self._message = None
+        self._current = self.last_committed
+        self._pending = None
+        self._epoch += 1
+        self._time = edge if self._time is None else max(self._time, edge)
+
+    def codewords(self):
+        return [(r["profile"].tag, list(r["codeword"])) for r in self._records if "codeword" in r]
+
+    def messages(self):
+        return [dict(tag=r["profile"].tag, profile=r["profile"], start_edge=r["start_edge"],
+                     end_edge=r["end_edge"], message=list(r["symbols"]),
+                     codeword=list(r.get("codeword", [])))
+                for r in self._records]
+
+    def out_beats(self):
+        """Full output beats known so far in the current stream, as (symbols, tuser) pairs."""
+        w = self.build.w
+        stream = []
+        starts = {}
+        for record in self._records:
+            if record["epoch"] != self._epoch:
+                continue
+            starts[len(stream)] = record["profile"].tag
+            stream.extend(record.get("codeword", record["symbols"]))
+        beats = []
+        for base in range(0, len(stream) - w + 1, w):
+            tuser = dict(sop=0, sop_idx=0, tag=0)
+            for offset in range(w):
+                if base + offset in starts:
+                    tuser = dict(sop=1, sop_idx=offset, tag=starts[base + offset])
+            beats.append((stream[base:base + w], tuser))
+        return beats
+
+    def _code(self, profile):
+        key = (profile.n, profile.k)
+        if key not in self._codes:
+            self._codes[key] = RsCode(self.build, profile)
+        return self._codes[key]
+
+    def _adopt(self):
+        if self._pending is not None:
+            self._current = self._pending
+            self._pending = None
+
+    def _advance(self, edge):
+        while self._commits and self._commits[0][0] < edge:
+            _, profile = self._commits.pop(0)
+            self._pending = profile
+            self.last_committed = profile
+            if self._message is None:
+                self._adopt()
