@@ -239,9 +239,9 @@ The following are framing errors. A codeword closed by a framing error is
 aborted: it is released uncorrected, it gets no decode, and the ``abort`` mark
 of the output beat that closes it carries its tag and kind.
 
-* A start strobe while a codeword is open aborts the open codeword in the
-  strobe's beat. Symbols of that beat before ``sop_idx`` belong to the aborted
-  codeword.
+* A start strobe aborts a codeword that is still open at the strobe's symbol.
+  Symbols of the strobe's beat before ``sop_idx`` belong to the aborted
+  codeword, and a codeword that ends before ``sop_idx`` ends normally.
 * A codeword that sees more than ``CW_GAP_MAX`` = 8 idle cycles in total
   between its strobe and its last symbol is aborted in its ninth idle cycle.
   That cycle leaves the output as a beat with ``nodata`` set.
@@ -249,9 +249,8 @@ of the output beat that closes it carries its tag and kind.
   more, or a header strobe under a profile whose H bank is none or not valid is
   rejected: it opens no codeword, and its output beat has ``rej`` set, with the
   strobe's index, kind and the adopted profile's tag in the ``sop_*`` fields.
-  A rejected strobe still aborts a codeword that is open. When its
-  ``sop_idx`` is W or more, every symbol of its beat belongs to the aborted
-  codeword.
+  A rejected strobe still aborts a codeword that is open at its symbol. A
+  strobe with ``sop_idx`` of W or more acts after the last symbol of its beat.
 
 A header whose last beat comes fewer than ``CW_MIN_CYCLES`` = 11 cycles after
 the last beat of the previous header that was taken for decoding is an

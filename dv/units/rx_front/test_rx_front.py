@@ -1,0 +1,633 @@
+import os
+import random
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+
+from common import runner  # noqa: E402
+
+CONF_OF_LEVEL = (3, 2, 1, 0, 0, 1, 2, 3)
+CW_GAP_MAX = 8
+ROWS = 1024
+QUEUE_DEPTH = 256
+FRONT_LATENCY = 4
+KIND_PAYLOAD = 0
+KIND_HEADER = 1
+
+# crs_marks_t, first field in the most significant bits
+MARK_FIELDS = (
+    ("row", 10),
+    ("valid", 1),
+    ("sop", 1),
+    ("rej", 1),
+    ("sop_idx", 6),
+    ("sop_kind", 1),
+    ("sop_prof", 39),
+    ("eop", 1),
+    ("eop_idx", 6),
+    ("eop_kind", 1),
+    ("eop_overrun", 1),
+    ("eop_entry", 8),
+    ("eop_start_row", 10),
+    ("eop_prof", 39),
+    ("abort", 1),
+    ("abort_kind", 1),
+    ("abort_tag", 8),
+)
+
+
+@dataclass(frozen=True)
+class Profile:
+    n: int
+    tag: int
+    t: int = 8
+    eta: int = 0
+    soft_en: int = 0
+    hbank: int = 0
+
+    @property
+    def k(self):
+        return self.n - 2 * self.t
+
+    def pack(self):
+        word = self.tag
+        for value, width in ((self.hbank, 2), (self.soft_en, 1), (self.eta, 3), (self.t, 5),
+                             (self.k, 10), (self.n, 10)):
+            word = (word << width) | value
+        return word
+
+
+@dataclass
+class Stim:
+    valid: bool = True
+    sop: bool = False
+    idx: int = 0
+    kind: int = KIND_PAYLOAD
+    commit: Profile | None = None
+
+
+def beat(idx=None, kind=KIND_PAYLOAD, commit=None):
+    return Stim(valid=True, sop=idx is not None, idx=idx or 0, kind=kind, commit=commit)
+
+
+def idle(commit=None):
+    return Stim(valid=False, commit=commit)
+
+
+def beats(count):
+    return [beat() for _ in range(count)]
+
+
+def idles(count):
+    return [idle() for _ in range(count)]
+
+
+def read(handle):
+    return int(handle.value)
+
+
+def unpack_marks(word):
+    marks = {}
+    for name, width in reversed(MARK_FIELDS):
+        marks[name] = word & ((1 << width) - 1)
+        word >>= width
+    return marks
+
+
+@dataclass
+class Codeword:
+    kind: int
+    prof: Profile
+    start_row: int
+    count: int = 0
+    gap: int = 0
+
+
+class FrontModel:
+    """Framing, adoption and entry rules of the receive front end, symbol by symbol."""
+
+    def __init__(self, width):
+        self.width = width
+        self.cur = None
+        self.pend = None
+        self.open = None
+        self.entry = 0
+
+    def reset(self, prof):
+        self.cur = prof
+        self.pend = None
+        self.open = None
+        self.entry = 0
+
+    def commit(self, prof):
+        self.pend = prof
+
+    def adopt(self):
+        if self.pend is not None:
+            self.cur = self.pend
+            self.pend = None
+        return self.cur
+
+    def remaining(self):
+        return None if self.open is None else self.open.prof.n - self.open.count
+
+    def _abort(self, row):
+        row.update(abort=1, abort_kind=self.open.kind, abort_tag=self.open.prof.tag)
+        self.open = None
+
+    def step(self, accepted, stim, hbank_valid, row_number):
+        row = {name: 0 for name, _ in MARK_FIELDS}
+        row["row"] = row_number
+        row["valid"] = int(accepted)
+        if not accepted:
+            if self.open is not None:
+                self.open.gap += 1
+                if self.open.gap > CW_GAP_MAX:
+                    self._abort(row)
+            return row
+
+        prof = None
+        reject = False
+        if stim.sop:
+            prof = self.adopt()
+            bank_ok = prof.hbank in (1, 2) and (hbank_valid >> (prof.hbank - 1)) & 1
+            header_bad = stim.kind == KIND_HEADER and (stim.idx != 0 or not bank_ok)
+            reject = stim.idx >= self.width or header_bad
+            start_fields = dict(sop_idx=stim.idx, sop_kind=stim.kind, sop_prof=prof.pack())
+
+        for sym in range(self.width):
+            if stim.sop and sym == stim.idx:
+                if self.open is not None:
+                    self._abort(row)
+                if reject:
+                    row.update(rej=1, **start_fields)
+                else:
+                    assert stim.kind == KIND_PAYLOAD, "no header length before H banks exist"
+                    self.open = Codeword(stim.kind, prof, row_number)
+                    row.update(sop=1, **start_fields)
+            if self.open is not None:
+                self.open.count += 1
+                if self.open.count == self.open.prof.n:
+                    row.update(eop=1, eop_idx=sym, eop_kind=self.open.kind,
+                               eop_prof=self.open.prof.pack(), eop_entry=self.entry,
+                               eop_start_row=self.open.start_row)
+                    self.entry = (self.entry + 1) % QUEUE_DEPTH
+                    self.open = None
+
+        # a strobe past the beat's last symbol comes after every symbol of the beat
+        if stim.sop and stim.idx >= self.width:
+            if self.open is not None:
+                self._abort(row)
+            row.update(rej=1, **start_fields)
+        return row
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.width = len(dut.front_rx_conf_q) // 2
+        self.m = len(dut.front_rx_hard_q) // self.width
+        self.n_max = int(os.environ["CRS_N_MAX"])
+        self.rng = random.Random(seed)
+        self.model = FrontModel(self.width)
+        self.hbank_valid = 0
+        self.edge = 0
+        self.first_edge = None
+        self.ready = False
+        self.expected = {}
+        self.beat_data = {}
+        self.outputs = {}
+        self.status = {}
+        self.ready_seen = {}
+        self.rows_checked = 0
+        self.at_falling_edge = False
+        self.stalled = None
+        dut.rst_n.value = 0
+        dut.rst_edge_n.value = 0
+        Clock(dut.clk, 2, unit="ns").start(start_high=False)
+
+    def profile(self, tag, extra=0, **kwargs):
+        return Profile(n=11 * self.width + extra, tag=tag, **kwargs)
+
+    def _drive(self, stim):
+        """Apply one cycle's inputs, keeping a stalled beat unchanged until it is taken."""
+        dut = self.dut
+        if self.stalled is not None:
+            held_stim, hard, levels = self.stalled
+            assert stim.valid and (stim.sop, stim.idx, stim.kind) == (
+                held_stim.sop, held_stim.idx, held_stim.kind), "stalled beat withdrawn"
+        else:
+            hard = self.rng.getrandbits(self.width * self.m)
+            levels = self.rng.getrandbits(3 * self.width * self.m)
+        dut.s_axis_rx_tvalid.value = int(stim.valid)
+        dut.s_axis_rx_tuser.value = (stim.kind << 7) | (stim.idx << 1) | int(stim.sop)
+        dut.regs_front_commit_q.value = int(stim.commit is not None)
+        if stim.commit is not None:
+            dut.regs_front_prof_q.value = stim.commit.pack()
+        dut.regs_front_hbank_valid_q.value = self.hbank_valid
+        dut.s_axis_rx_tdata.value = (levels << (self.width * self.m)) | hard
+        return hard, levels
+
+    def _observe(self):
+        dut = self.dut
+        out = unpack_marks(read(dut.front_rx_marks_q))
+        out["hard"] = read(dut.front_rx_hard_q)
+        out["second"] = read(dut.front_rx_second_q)
+        out["conf"] = read(dut.front_rx_conf_q)
+        out["bitconf"] = read(dut.front_rx_bitconf_q)
+        self.outputs[self.edge] = out
+        self.status[self.edge] = (read(dut.front_regs_cur_tag_q),
+                                  read(dut.front_regs_pend_q))
+        self.ready_seen[self.edge] = read(dut.s_axis_rx_tready)
+        return out
+
+    async def reset(self, prof, cycles=3):
+        """Hold both resets, then release them and start from the given profile."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.rst_edge_n.value = 0
+        dut.s_axis_rx_tvalid.value = 0
+        dut.s_axis_rx_tuser.value = 0
+        dut.s_axis_rx_tdata.value = 0
+        dut.regs_front_commit_q.value = 1
+        dut.regs_front_prof_q.value = prof.pack()
+        dut.regs_front_hbank_valid_q.value = self.hbank_valid
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            self.edge += 1
+            await ReadOnly()
+            out = self._observe()
+            assert self.ready_seen[self.edge] == 0, "tready high during reset"
+            assert out["valid"] == 0 and out["row"] == 0
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.regs_front_commit_q.value = 0
+        dut.s_axis_rx_tvalid.value = 0
+        self.first_edge = self.edge + 1
+        self.ready = False
+        self.stalled = None
+        self.expected = {}
+        self.model.reset(prof)
+        self.at_falling_edge = True
+
+    def row_of(self, edge):
+        return (edge + FRONT_LATENCY - self.first_edge) % ROWS
+
+    async def cycle(self, stim):
+        dut = self.dut
+        if not self.at_falling_edge:
+            await FallingEdge(dut.clk)
+        self.at_falling_edge = False
+        # the edge copy of the reset is released one edge after rst_n
+        if self.edge >= self.first_edge:
+            dut.rst_edge_n.value = 1
+        hard, levels = self._drive(stim)
+        await RisingEdge(dut.clk)
+        self.edge += 1
+        accepted = stim.valid and self.ready
+        if stim.commit is not None:
+            self.model.commit(stim.commit)
+        self.expected[self.edge] = self.model.step(accepted, stim, self.hbank_valid,
+                                                   self.row_of(self.edge))
+        if accepted:
+            self.beat_data[self.edge] = (hard, levels)
+        self.stalled = (stim, hard, levels) if stim.valid and not accepted else None
+        await ReadOnly()
+        out = self._observe()
+        self.ready = bool(self.ready_seen[self.edge])
+        self._check(out)
+        return self.edge
+
+    def _expected_data(self, hard, levels):
+        bitconf = 0
+        conf = 0
+        second = hard
+        for sym in range(self.width):
+            low_conf = 4
+            low_bit = 0
+            for bit in range(self.m):
+                pos = sym * self.m + bit
+                bit_conf = CONF_OF_LEVEL[(levels >> (3 * pos)) & 7]
+                bitconf |= bit_conf << (2 * pos)
+                if bit_conf < low_conf:
+                    low_conf = bit_conf
+                    low_bit = bit
+            conf |= low_conf << (2 * sym)
+            second ^= 1 << (sym * self.m + low_bit)
+        return dict(hard=hard, second=second, conf=conf, bitconf=bitconf)
+
+    def _check(self, out):
+        since = self.edge - self.first_edge
+        if since < 0:
+            return
+        assert out["row"] == (since + 1) % ROWS, f"edge {self.edge}: row {out['row']}"
+        if since >= 1 and self.ready_seen[self.edge - 1]:
+            assert self.ready_seen[self.edge], f"edge {self.edge}: tready fell"
+        if since == 3:
+            assert self.ready_seen[self.edge], "tready still low four cycles after reset"
+        source = self.edge - (FRONT_LATENCY - 1)
+        if source < self.first_edge:
+            assert all(out[name] == 0 for name, _ in MARK_FIELDS if name != "row"), (
+                f"edge {self.edge}: marks before the first row")
+            return
+        exp = self.expected[source]
+        for name, _ in MARK_FIELDS:
+            assert out[name] == exp[name], (
+                f"row of edge {source}: {name} is {out[name]:#x}, expected {exp[name]:#x}\n"
+                f"got {out}\nexpected {exp}")
+        if exp["valid"]:
+            for name, value in self._expected_data(*self.beat_data.pop(source)).items():
+                assert out[name] == value, f"row of edge {source}: {name} differs"
+        self.rows_checked += 1
+
+    async def run(self, stims):
+        return [await self.cycle(stim) for stim in stims]
+
+    async def drain(self):
+        await self.run(idles(FRONT_LATENCY))
+
+    def out_for(self, edge):
+        return self.outputs[edge + FRONT_LATENCY - 1]
+
+    async def start(self, prof):
+        await self.reset(prof)
+        await self.run(idles(3))
+
+
+@cocotb.test()
+async def latency_and_confidence(dut):
+    """Rows leave FRONT_LATENCY stages after acceptance, with confidences of every beat."""
+    bench = Bench(dut, seed=11)
+    await bench.start(bench.profile(0x10))
+
+    [edge] = await bench.run([beat()])
+    await bench.run(idles(6))
+    for later in range(edge, edge + 7):
+        assert bench.outputs[later]["valid"] == int(later == edge + FRONT_LATENCY - 1)
+
+    pattern = [bench.rng.random() < 0.7 for _ in range(300)]
+    edges = await bench.run([beat() if valid else idle() for valid in pattern])
+    await bench.drain()
+    for edge, valid in zip(edges, pattern):
+        assert bench.out_for(edge)["valid"] == int(valid)
+    assert bench.rows_checked > 300
+
+
+@cocotb.test()
+async def split_and_straddle(dut):
+    """Codewords straddle beats, and one beat can end one codeword and start the next."""
+    bench = Bench(dut, seed=12)
+    width = bench.width
+    prof = bench.profile(0x21, extra=5)
+    prof_full = bench.profile(0x22)
+    await bench.start(prof)
+
+    # 11 full beats, then the last five symbols
+    split_edges = await bench.run([beat(0)] + beats(10) + [beat(5)] + beats(10) + [beat(9)] +
+                                  beats(3))
+    # three symbols in the first beat, then back to back codewords
+    edges = await bench.run([idle(commit=prof_full), beat(width - 3)] + beats(10) + [beat()] +
+                            [beat(0)] + beats(10) + [beat(0)] + beats(2))
+    await bench.drain()
+
+    split = bench.out_for(split_edges[11])
+    assert split["eop"] and split["sop"] and not split["abort"]
+    assert (split["eop_idx"], split["sop_idx"]) == (4, 5)
+    assert split["eop_start_row"] == bench.out_for(split_edges[0])["row"]
+    assert split["eop_entry"] == 0
+    # a strobe on the last symbol is one symbol too early
+    early = bench.out_for(split_edges[22])
+    assert early["abort"] and early["sop"] and not early["eop"]
+    assert early["abort_tag"] == 0x21
+
+    end = bench.out_for(edges[12])
+    assert end["eop"] and end["eop_idx"] == width - 4 and end["eop_prof"] == prof_full.pack()
+    assert end["eop_entry"] == 1
+    assert bench.out_for(edges[23])["eop"] and bench.out_for(edges[23])["eop_idx"] == width - 1
+    back = bench.out_for(edges[24])
+    assert back["sop"] and not back["abort"] and not back["eop"]
+
+
+@cocotb.test()
+async def ninth_idle_cycle(dut):
+    """Eight idle cycles inside a codeword are tolerated, the ninth aborts it."""
+    bench = Bench(dut, seed=13)
+    prof = bench.profile(0x31)
+    await bench.start(prof)
+
+    tolerated = await bench.run([beat(0)] + beats(2) + idles(3) + beats(3) + idles(5) + beats(5))
+    edges = await bench.run([beat(7)] + beats(1) + idles(4) + beats(2) + idles(6) + beats(3) +
+                            [beat(2)])
+    await bench.drain()
+
+    assert bench.out_for(tolerated[-1])["eop"]
+    assert not any(bench.out_for(edge)["abort"] for edge in tolerated)
+    ninth = bench.out_for(edges[12])
+    assert ninth["abort"] and not ninth["valid"] and ninth["abort_tag"] == 0x31
+    assert not any(bench.out_for(edge)["abort"] for edge in edges[:12] + edges[13:])
+    assert not any(bench.out_for(edge)["eop"] for edge in edges)
+    assert bench.out_for(edges[-1])["sop"]
+
+
+@cocotb.test()
+async def strobe_while_open(dut):
+    """A strobe or a rejected strobe in an open codeword aborts it in the strobe's beat."""
+    bench = Bench(dut, seed=14)
+    width = bench.width
+    first = bench.profile(0x41)
+    second = bench.profile(0x42, extra=3)
+    await bench.start(first)
+
+    edges = await bench.run([beat(9)] + beats(4) + [beat(7, commit=second)] + beats(2) +
+                            [beat(width)] + beats(2))
+    # a rejected strobe past the beat lets a codeword ending in that beat close normally
+    late_edges = await bench.run([beat(0)] + beats(10) + [beat(63)] + beats(2))
+    await bench.drain()
+
+    restart = bench.out_for(edges[5])
+    assert restart["abort"] and restart["sop"] and restart["sop_idx"] == 7
+    assert restart["abort_tag"] == 0x41 and restart["sop_prof"] == second.pack()
+    rejected = bench.out_for(edges[8])
+    assert rejected["abort"] and rejected["rej"] and not rejected["sop"]
+    assert rejected["abort_tag"] == 0x42 and rejected["sop_idx"] == width
+    assert not bench.out_for(edges[9])["abort"]
+    late = bench.out_for(late_edges[11])
+    assert late["eop"] and late["eop_idx"] == 2 and late["rej"] and not late["abort"]
+
+
+@cocotb.test()
+async def rejected_header(dut):
+    """Header strobes are rejected, report the adopted tag and still abort an open codeword."""
+    bench = Bench(dut, seed=15)
+    base = bench.profile(0x51)
+    bank_one = bench.profile(0x52, hbank=2)
+    bench.hbank_valid = 0b01
+    await bench.start(base)
+
+    edges = await bench.run([beat(0, kind=KIND_HEADER)] + beats(2) +
+                            [beat(0, kind=KIND_HEADER, commit=bank_one)] + beats(2) +
+                            [beat(0)] + beats(3) + [beat(3, kind=KIND_HEADER)] + beats(2) +
+                            [beat(bench.width + 1)] + beats(2))
+    await bench.drain()
+
+    none_bank = bench.out_for(edges[0])
+    assert none_bank["rej"] and not none_bank["sop"] and not none_bank["abort"]
+    assert none_bank["sop_kind"] == KIND_HEADER and (none_bank["sop_prof"] >> 31) == 0x51
+    invalid_bank = bench.out_for(edges[3])
+    assert invalid_bank["rej"] and (invalid_bank["sop_prof"] >> 31) == 0x52
+    assert bench.status[edges[3] + 1] == (0x52, 0)
+    opened = bench.out_for(edges[6])
+    assert opened["sop"] and (opened["sop_prof"] >> 31) == 0x52
+    misplaced = bench.out_for(edges[10])
+    assert misplaced["rej"] and misplaced["abort"] and misplaced["sop_idx"] == 3
+    assert misplaced["abort_tag"] == 0x52
+    beyond = bench.out_for(edges[13])
+    assert beyond["rej"] and not beyond["abort"] and beyond["sop_kind"] == KIND_PAYLOAD
+
+
+@cocotb.test()
+async def adoption_timing(dut):
+    """A strobe adopts a commit whose pulse is sampled at or before the strobe's edge."""
+    bench = Bench(dut, seed=16)
+    profiles = [bench.profile(tag, extra=tag & 7) for tag in range(0x60, 0x68)]
+    initial, before, same, after, older, newer, idle_commit, held = profiles
+    await bench.start(initial)
+
+    # pulse one cycle before, in the same cycle as, and one cycle after a strobe
+    edges = await bench.run([idle(commit=before), beat(0)] + beats(2) +
+                            [beat(1, commit=same)] + beats(2) +
+                            [beat(2), beat(commit=after)] + beats(2) + [beat(3)] + beats(2))
+    # two commits before a start
+    twice = await bench.run([beat(commit=older), beat(commit=newer), beat(0)] + beats(2))
+    # no codeword open after a rejected strobe
+    closing = await bench.run([beat(bench.width)] + beats(2))
+    quiet = await bench.run([beat(commit=idle_commit)] + beats(4))
+    # an open codeword holds the pending profile until it closes
+    held_edges = await bench.run([beat(0)] + beats(3) + [beat(commit=held)] + beats(7) + idles(6))
+    await bench.drain()
+
+    assert bench.out_for(edges[1])["sop_prof"] == before.pack()
+    assert bench.out_for(edges[4])["sop_prof"] == same.pack()
+    assert bench.out_for(edges[7])["sop_prof"] == same.pack()
+    assert bench.status[edges[9]] == (same.tag, 1)
+    assert bench.out_for(edges[11])["sop_prof"] == after.pack()
+    assert bench.out_for(edges[11])["abort_tag"] == same.tag
+
+    assert bench.out_for(twice[2])["sop_prof"] == newer.pack()
+
+    assert bench.out_for(closing[0])["abort"]
+    completed = quiet[0] - 1
+    assert bench.status[completed + 2] == (idle_commit.tag, 0)
+
+    close = next(edge for edge in held_edges if bench.out_for(edge)["eop"])
+    for edge in range(held_edges[4], close + 1):
+        assert bench.status[edge] == (idle_commit.tag, 1)
+    assert bench.status[close + 2] == (held.tag, 0)
+
+
+@cocotb.test()
+async def reset_reload(dut):
+    """After rst_n the last committed profile is current, nothing is pending, entries restart."""
+    bench = Bench(dut, seed=17)
+    first = bench.profile(0x71)
+    pending = bench.profile(0x72)
+    reloaded = bench.profile(0x73, extra=1)
+    await bench.start(first)
+    await bench.run([beat(0)] + beats(11) + [beat(0)] + beats(2) + [beat(commit=pending)])
+    assert bench.status[bench.edge] == (first.tag, 1)
+
+    # the first beat waits for tready
+    await bench.reset(reloaded)
+    held = beat(0)
+    edges = await bench.run([held] * 3 + beats(11))
+    await bench.drain()
+    ready_edge = next(edge for edge in range(bench.first_edge, bench.edge + 1)
+                      if bench.ready_seen[edge])
+    assert ready_edge <= bench.first_edge + 3
+    assert bench.status[ready_edge] == (reloaded.tag, 0)
+    assert [bench.out_for(edge)["valid"] for edge in edges[:3]] == [0, 0, 1]
+    assert bench.out_for(edges[2])["sop_prof"] == reloaded.pack()
+    assert bench.out_for(edges[-1])["eop"] and bench.out_for(edges[-1])["eop_entry"] == 0
+
+
+def random_stim(bench):
+    rng = bench.rng
+    width = bench.width
+    commit = None
+    if rng.random() < 0.03:
+        commit = Profile(n=rng.randint(11 * width, bench.n_max), tag=rng.getrandbits(8),
+                         t=rng.randint(1, 16), hbank=rng.choice((0, 0, 0, 1)))
+    if rng.random() < 0.1:
+        return idle(commit)
+    remaining = bench.model.remaining()
+    idx = None
+    if remaining is None:
+        if rng.random() < 0.3:
+            idx = rng.randrange(width)
+    elif remaining <= width and rng.random() < 0.6:
+        idx = rng.randint(max(remaining - 1, 0), width - 1)
+    elif rng.random() < 0.01:
+        idx = rng.randrange(width)
+    kind = KIND_PAYLOAD
+    if idx is not None:
+        if rng.random() < 0.05:
+            kind = KIND_HEADER
+            idx = rng.choice((0, idx))
+        elif rng.random() < 0.03:
+            idx = rng.randint(width, 63)
+    return beat(idx, kind, commit)
+
+
+@cocotb.test()
+async def random_stream(dut):
+    """Random traffic with commits, strobes, gaps and rejected strobes against the model."""
+    bench = Bench(dut, seed=18)
+    bench.hbank_valid = 0b10
+    await bench.start(bench.profile(0x01))
+    for _ in range(1600):
+        if bench.rng.random() < 0.01:
+            await bench.run(idles(bench.rng.randint(3, 10)))
+        await bench.cycle(random_stim(bench))
+    await bench.drain()
+    rows = [bench.outputs[edge] for edge in bench.outputs if edge >= bench.first_edge]
+    for name in ("sop", "rej", "eop", "abort"):
+        assert sum(row[name] for row in rows) >= 5, f"too few {name} rows"
+    assert any(row["abort"] and not row["valid"] for row in rows)
+    assert any(row["eop"] and row["sop"] for row in rows)
+
+
+BUILDS = {
+    "large": dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023),
+    "small": dict(GF_M=8, BEAT_SYMS=16, N_MAX=255),
+}
+
+
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_rx_front(build):
+    root = runner.ROOT
+    params = BUILDS[build]
+    sources = [
+        root / "rtl/pkg/crs_pkg.sv",
+        root / "rtl/pkg/crs_gf_pkg.sv",
+        root / "rtl/rx/crs_rx_front.sv",
+        root / "rtl/chk/crs_rx_front_chk.sv",
+    ]
+    runner.run(
+        toplevel="crs_rx_front",
+        test_module="test_rx_front",
+        test_dir=HERE,
+        sources=sources,
+        # an absolute name replaces the runner's default build folder
+        build_name=str(root / "build" / "front" / build),
+        parameters=params,
+        extra_env={"CRS_N_MAX": str(params["N_MAX"])},
+    )

@@ -1,0 +1,198 @@
+module crs_rx_front_chk
+  import crs_pkg::*;
+#(
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned BEAT_SYMS = 48,
+    localparam int unsigned RxInW     = BEAT_SYMS * GF_M * (1 + REL_W)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_axis_rx_tvalid,
+    input logic                          s_axis_rx_tready,
+    input logic       [       RxInW-1:0] s_axis_rx_tdata,
+    input logic       [RX_IN_USER_W-1:0] s_axis_rx_tuser,
+    input crs_marks_t                    front_rx_marks_q,
+    input logic                          start_s2,
+    input logic                          rej_s2
+);
+
+  localparam int unsigned ReadyWaitMax = 4;
+  localparam int unsigned ReadyWaitW = $clog2(ReadyWaitMax + 1);
+
+  // only some mark fields are checked here
+  // verilator lint_off UNUSEDSIGNAL
+  crs_marks_t marks;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       rx_accept;
+
+  assign marks = front_rx_marks_q;
+  assign rx_accept = s_axis_rx_tvalid && s_axis_rx_tready;
+
+  // tready during and after reset
+  logic [ReadyWaitW-1:0] ready_wait;
+  logic                  chk_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_wait <= '0;
+    end else if (ready_wait != ReadyWaitW'(ReadyWaitMax)) begin
+      ready_wait <= ready_wait + 1'b1;
+    end
+  end
+
+  // checks are gated by a flop rather than by rst_n itself, to keep the reset net asynchronous only
+  assign chk_live = (ready_wait != '0);
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !chk_live |-> !s_axis_rx_tready);
+
+  a_ready_after_load :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      (ready_wait == ReadyWaitW'(ReadyWaitMax)) |-> s_axis_rx_tready);
+
+  a_ready_stays :
+  assert property (@(posedge clk) disable iff (!chk_live) s_axis_rx_tready |=> s_axis_rx_tready);
+
+  // a stalled source keeps its beat
+  logic                    source_stalled;
+  logic                    stalled_prev;
+  logic [       RxInW-1:0] tdata_prev;
+  logic [RX_IN_USER_W-1:0] tuser_prev;
+
+  assign source_stalled = s_axis_rx_tvalid && !s_axis_rx_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_prev <= 1'b0;
+    end else begin
+      stalled_prev <= source_stalled;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (source_stalled) begin
+      tdata_prev <= s_axis_rx_tdata;
+      tuser_prev <= s_axis_rx_tuser;
+    end
+  end
+
+  a_source_holds :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      stalled_prev |-> (s_axis_rx_tvalid && (s_axis_rx_tdata == tdata_prev) &&
+                        (s_axis_rx_tuser == tuser_prev)));
+
+  // one row per cycle at a fixed latency
+  logic [        ROW_W-1:0] row_prev;
+  logic [FRONT_LATENCY-1:0] accept_hist;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_prev    <= '0;
+      accept_hist <= '0;
+    end else begin
+      row_prev    <= marks.row;
+      accept_hist <= {accept_hist[FRONT_LATENCY-2:0], rx_accept};
+    end
+  end
+
+  a_row_counts :
+  assert property (@(posedge clk) disable iff (!chk_live) marks.row == row_prev + 1'b1);
+
+  a_row_latency :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      marks.valid == accept_hist[FRONT_LATENCY-1]);
+
+  // starts
+  a_one_start_s2 :
+  assert property (@(posedge clk) disable iff (!chk_live) !(start_s2 && rej_s2));
+
+  a_no_sop_with_rej :
+  assert property (@(posedge clk) disable iff (!chk_live) !(marks.sop && marks.rej));
+
+  a_start_on_beat :
+  assert property (@(posedge clk) disable iff (!chk_live) (marks.sop || marks.rej) |-> marks.valid);
+
+  // header length is not defined until H banks exist
+  a_no_header_opens :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      marks.sop |-> (marks.sop_kind == KIND_PAYLOAD));
+
+  // open codeword as seen on the output rows
+  logic         open_chk;
+  crs_profile_t open_prof_chk;
+  logic         new_ends;
+  logic         old_ends;
+  logic         open_chk_d;
+
+  assign new_ends   = marks.eop && marks.sop && (marks.eop_idx >= marks.sop_idx);
+  assign old_ends   = marks.eop && !new_ends;
+  assign open_chk_d = marks.sop ? !new_ends : (open_chk && !old_ends && !marks.abort);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_chk <= 1'b0;
+    end else begin
+      open_chk <= open_chk_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_prof_chk <= '0;
+    end else if (marks.sop) begin
+      open_prof_chk <= marks.sop_prof;
+    end
+  end
+
+  a_abort_while_open :
+  assert property (@(posedge clk) disable iff (!chk_live) marks.abort |-> open_chk);
+
+  a_eop_while_open :
+  assert property (@(posedge clk) disable iff (!chk_live) old_ends |-> (open_chk && !marks.abort));
+
+  a_start_closes_open :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      (open_chk && (marks.sop || marks.rej)) |-> (marks.abort || old_ends));
+
+  a_eop_prof_old :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      old_ends |-> (marks.eop_prof == open_prof_chk));
+
+  a_eop_prof_new :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      new_ends |-> (marks.eop_prof == marks.sop_prof));
+
+  // queue entries in order
+  logic              entry_alloc;
+  logic [QIDX_W-1:0] entry_chk;
+
+  assign entry_alloc = marks.eop && !marks.eop_overrun;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_chk <= '0;
+    end else if (entry_alloc) begin
+      entry_chk <= entry_chk + 1'b1;
+    end
+  end
+
+  a_entry_order :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      entry_alloc |-> (marks.eop_entry == entry_chk));
+
+endmodule
+
+bind crs_rx_front crs_rx_front_chk #(
+    .GF_M     (GF_M),
+    .BEAT_SYMS(BEAT_SYMS)
+) u_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axis_rx_tvalid(s_axis_rx_tvalid),
+    .s_axis_rx_tready(s_axis_rx_tready),
+    .s_axis_rx_tdata (s_axis_rx_tdata),
+    .s_axis_rx_tuser (s_axis_rx_tuser),
+    .front_rx_marks_q(front_rx_marks_q),
+    .start_s2        (start_s2),
+    .rej_s2          (rej_s2)
+);
