@@ -4,3 +4,5 @@
 lint_off -rule UNUSEDPARAM -file "*/crs_pkg.sv"
 // "abort" is a C++ library name only; the struct field keeps the specification's name
 lint_off -rule SYMRSVDWORD -file "*/crs_pkg.sv"
+// field functions take the polynomial as an int and use only its low m bits
+lint_off -rule UNUSEDSIGNAL -file "*/crs_gf_pkg.sv" -match "*poly*"
