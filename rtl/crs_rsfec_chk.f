@@ -1,2 +1,5 @@
 rtl/chk/crs_regs_chk.sv
 rtl/chk/crs_rx_front_chk.sv
+rtl/chk/crs_delay_buffer_chk.sv
+rtl/chk/crs_soft_queue_chk.sv
+rtl/chk/crs_rx_out_chk.sv

@@ -1,0 +1,30 @@
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem[256];
+
+  // write
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+  end
+
+  // read, old data on a write
+  // The output is made unknown after a cycle without access, as in the PDK
+  // model, so a wrapper that relies on the macro holding its output fails.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule

@@ -1,0 +1,88 @@
+"""Packed structs of crs_pkg as Python dictionaries, first field in the top bits."""
+
+CORR_MAX = 21
+QUEUE_DEPTH = 256
+DESC_W = 512
+
+PROFILE = [("tag", 8), ("hbank", 2), ("soft_en", 1), ("eta", 3), ("t", 5), ("k", 10), ("n", 10)]
+
+MARKS = [
+    ("row", 10), ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6), ("sop_kind", 1),
+    ("sop_prof", PROFILE), ("eop", 1), ("eop_idx", 6), ("eop_kind", 1), ("eop_overrun", 1),
+    ("eop_entry", 8), ("eop_start_row", 10), ("eop_prof", PROFILE), ("abort", 1),
+    ("abort_kind", 1), ("abort_tag", 8),
+]
+
+ROW_SIDE = [
+    ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6), ("sop_kind", 1), ("sop_tag", 8),
+    ("eop", 1), ("eop_idx", 6), ("eop_overrun", 1), ("abort", 1),
+]
+
+CORR = [("offset", 10), ("value", 10)]
+
+DESC = [
+    ("prof", PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("ncorr", 5),
+    ("corr", (CORR, CORR_MAX)),
+]
+
+MERGE = [("entry", 8), ("desc", DESC)]
+
+
+def width(layout):
+    if isinstance(layout, int):
+        return layout
+    if isinstance(layout, tuple):
+        element, count = layout
+        return width(element) * count
+    return sum(width(sub) for _, sub in layout)
+
+
+def pack(layout, value):
+    """Pack a dict (nested dicts, lists for arrays, element 0 lowest); missing fields are zero."""
+    if isinstance(layout, int):
+        return int(value or 0) & ((1 << layout) - 1)
+    if isinstance(layout, tuple):
+        element, count = layout
+        items = list(value or [])
+        word = 0
+        for index in range(count):
+            item = items[index] if index < len(items) else None
+            word |= pack(element, item) << (index * width(element))
+        return word
+    word = 0
+    value = value or {}
+    for name, sub in layout:
+        word = (word << width(sub)) | pack(sub, value.get(name))
+    return word
+
+
+def unpack(layout, word):
+    if isinstance(layout, int):
+        return word & ((1 << layout) - 1)
+    if isinstance(layout, tuple):
+        element, count = layout
+        step = width(element)
+        return [unpack(element, word >> (index * step)) for index in range(count)]
+    result = {}
+    shift = width(layout)
+    for name, sub in layout:
+        shift -= width(sub)
+        result[name] = unpack(sub, word >> shift)
+    return result
+
+
+def row_side(marks):
+    """Delay-buffer sideband of a row from its front-end marks."""
+    return {
+        "valid": marks.get("valid", 0), "sop": marks.get("sop", 0), "rej": marks.get("rej", 0),
+        "sop_idx": marks.get("sop_idx", 0), "sop_kind": marks.get("sop_kind", 0),
+        "sop_tag": (marks.get("sop_prof") or {}).get("tag", 0), "eop": marks.get("eop", 0),
+        "eop_idx": marks.get("eop_idx", 0), "eop_overrun": marks.get("eop_overrun", 0),
+        "abort": marks.get("abort", 0),
+    }
+
+
+assert width(MARKS) == 135
+assert width(ROW_SIDE) == 27
+assert width(DESC) == 467
+assert width(MERGE) == 475

@@ -1,0 +1,352 @@
+"""Directed cocotb tests of crs_rx_out against beats predicted from the codeword list."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from units import crs_structs as cs
+
+GF_M = int(os.environ["CRS_GF_M"])
+W = int(os.environ["CRS_BEAT_SYMS"])
+OUT_LATENCY = 8
+FETCH_LATENCY = 3
+ROWS = 1024
+
+USER = [
+    ("overrun", 1), ("lowconf", 1), ("timeout", 1), ("rescued", 1), ("uncorr", 1),
+    ("corr_cnt", 9), ("eop_tag", 8), ("eop_kind", 1), ("eop_idx", 6), ("eop", 1),
+    ("abort_tag", 8), ("abort_kind", 1), ("abort", 1), ("sop_tag", 8), ("sop_kind", 1),
+    ("sop_idx", 6), ("rej", 1), ("sop", 1), ("nodata", 1),
+]
+
+
+class Codeword:
+    def __init__(self, kind, tag):
+        self.kind = kind
+        self.tag = tag
+        self.slots = []
+        self.entry = None
+        self.desc = None
+        self.timeout = 0
+        self.start_row = None
+
+
+class Stream:
+    """Rows of the delay-buffer output with the codewords they carry."""
+
+    def __init__(self, rng, first_row):
+        self.rng = rng
+        self.first_row = first_row
+        self.rows = []
+        self.pos = W
+        self.open = None
+        self.entries = []
+
+    def row_number(self, index):
+        return (self.first_row + index) % ROWS
+
+    def new_row(self):
+        self.rows.append({
+            "side": {"valid": 1},
+            "symbols": [self.rng.randrange(1 << GF_M) for _ in range(W)],
+            "abort_of": None,
+        })
+        self.pos = 0
+
+    def slot(self):
+        if self.pos == W:
+            self.new_row()
+        position = (len(self.rows) - 1, self.pos)
+        self.pos += 1
+        return position
+
+    def idle(self, count):
+        """Idle cycles; the ninth idle cycle of an open codeword aborts it."""
+        for index in range(count):
+            # an idle row still carries whatever the buffer held
+            row = {"side": {"valid": 0}, "abort_of": None,
+                   "symbols": [self.rng.randrange(1 << GF_M) for _ in range(W)]}
+            if self.open is not None and index == 8:
+                row["side"]["abort"] = 1
+                row["abort_of"] = self.open
+                self.open = None
+            self.rows.append(row)
+        self.pos = W
+
+    def skip(self, count):
+        for _ in range(count):
+            self.slot()
+
+    def strobe(self, kind, tag, rejected=False):
+        row_index, idx = self.slot()
+        self.pos -= 1
+        side = self.rows[row_index]["side"]
+        assert not side.get("sop") and not side.get("rej"), "two starts in one beat"
+        side.update({"rej" if rejected else "sop": 1, "sop_idx": idx, "sop_kind": kind,
+                     "sop_tag": tag})
+        if self.open is not None:
+            side["abort"] = 1
+            self.rows[row_index]["abort_of"] = self.open
+            self.open = None
+        return row_index, idx
+
+    def reject(self, kind, tag):
+        self.strobe(kind, tag, rejected=True)
+        self.slot()
+
+    def codeword(self, n, kind=0, tag=None, length=None, overrun=False, gaps=None,
+                 desc=None, timeout=0):
+        """Opens a codeword of n symbols; with `length` below n it stays open to be aborted."""
+        tag = self.rng.randrange(256) if tag is None else tag
+        word = Codeword(kind, tag)
+        row_index, _ = self.strobe(kind, tag)
+        word.start_row = self.row_number(row_index)
+        gaps = gaps or {}
+        length = n if length is None else length
+        waiting = 0
+        for offset in range(length):
+            # idle cycles fall between beats, at the next row boundary
+            waiting += gaps.get(offset, 0)
+            if waiting and self.pos == W:
+                self.idle(waiting)
+                waiting = 0
+            word.slots.append(self.slot())
+        if length < n:
+            self.open = word
+            return word
+        last_row, last_idx = word.slots[-1]
+        side = self.rows[last_row]["side"]
+        assert not side.get("eop"), "two ends in one beat"
+        side.update({"eop": 1, "eop_idx": last_idx, "eop_overrun": int(overrun)})
+        self.rows[last_row]["eop_of"] = word
+        if not overrun:
+            word.entry = len(self.entries)
+            word.desc = desc or self.random_desc(word, n)
+            word.timeout = timeout
+            self.entries.append(word)
+        return word
+
+    def random_desc(self, word, n, ncorr=None):
+        if ncorr is None:
+            ncorr = self.rng.randrange(min(cs.CORR_MAX, n) + 1)
+        offsets = sorted(self.rng.sample(range(n), ncorr))
+        if ncorr >= 2:
+            offsets[0], offsets[-1] = 0, n - 1
+        corr = [{"offset": o, "value": self.rng.randrange(1, 1 << GF_M)} for o in offsets]
+        # entries above ncorr hold junk that must be ignored
+        corr += [{"offset": self.rng.randrange(n), "value": self.rng.randrange(1, 1 << GF_M)}
+                 for _ in range(cs.CORR_MAX - ncorr)]
+        return {"prof": {"tag": word.tag, "n": n}, "fail": 0, "rescued": 0, "lowconf": 0,
+                "ncorr": ncorr, "corr": corr}
+
+    # expected output
+    def expected(self):
+        beats = []
+        for row in self.rows:
+            symbols = list(row["symbols"])
+            beats.append({"row": row, "symbols": symbols})
+        for word in self.entries:
+            desc = word.desc
+            if desc["fail"] and not desc["rescued"]:
+                continue
+            for corr in desc["corr"][:desc["ncorr"]]:
+                row_index, idx = word.slots[corr["offset"]]
+                beats[row_index]["symbols"][idx] ^= corr["value"]
+        result = []
+        for beat in beats:
+            row = beat["row"]
+            side = row["side"]
+            tvalid = int(side.get("valid", 0) or side.get("abort", 0))
+            user = {}
+            data = 0
+            if tvalid:
+                user["nodata"] = int(not side["valid"])
+                for name in ("sop", "rej", "sop_idx", "sop_kind", "sop_tag"):
+                    user[name] = side.get(name, 0)
+                if side.get("abort"):
+                    user.update(abort=1, abort_kind=row["abort_of"].kind,
+                                abort_tag=row["abort_of"].tag)
+                if side.get("eop"):
+                    word = row["eop_of"]
+                    user.update(eop=1, eop_idx=side["eop_idx"], eop_kind=word.kind,
+                                overrun=side.get("eop_overrun", 0), eop_tag=word.tag)
+                    if word.desc is not None:
+                        desc = word.desc
+                        uncorr = int(desc["fail"] and not desc["rescued"])
+                        user.update(eop_tag=desc["prof"]["tag"], uncorr=uncorr,
+                                    corr_cnt=0 if uncorr else desc["ncorr"],
+                                    rescued=desc["rescued"], lowconf=desc["lowconf"],
+                                    timeout=word.timeout)
+                if side["valid"]:
+                    for j, symbol in enumerate(beat["symbols"]):
+                        data |= symbol << (j * GF_M)
+            result.append((tvalid, cs.pack(USER, user), data))
+        return result
+
+
+class Bench:
+    def __init__(self, dut, stream):
+        self.dut = dut
+        self.stream = stream
+        self.fetched = set()
+        self.results = {}
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        self.drive_row(None)
+        dut.queue_out_probe_live.value = 0
+        dut.queue_out_probe_start_row.value = 0
+        dut.queue_out_fetch_valid_q.value = 0
+        dut.queue_out_fetch_desc_q.value = 0
+        dut.queue_out_fetch_timeout_q.value = 0
+        dut.rst_n.value = 0
+        dut.rst_edge_n.value = 0
+        await Timer(5, unit="ns")
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        dut.rst_edge_n.value = 1
+        await FallingEdge(dut.clk)
+
+    def drive_row(self, index):
+        dut = self.dut
+        if index is None or index >= len(self.stream.rows):
+            dut.delay_out_valid_q.value = 0
+            dut.delay_out_row_q.value = 0
+            dut.delay_out_side_q.value = 0
+            dut.delay_out_hard_q.value = 0
+            return
+        row = self.stream.rows[index]
+        dut.delay_out_valid_q.value = 1
+        dut.delay_out_row_q.value = self.stream.row_number(index)
+        dut.delay_out_side_q.value = cs.pack(cs.ROW_SIDE, row["side"])
+        word = 0
+        for j, symbol in enumerate(row["symbols"]):
+            word |= symbol << (j * GF_M)
+        dut.delay_out_hard_q.value = word
+
+    def serve_queue(self, cycle):
+        """Probe answer for the entry shown, and the fetch result three stages after a fetch."""
+        dut = self.dut
+        entry = int(dut.out_queue_probe_entry.value)
+        entries = self.stream.entries
+        live = entry < len(entries) and entry not in self.fetched
+        dut.queue_out_probe_live.value = int(live)
+        dut.queue_out_probe_start_row.value = entries[entry].start_row if live else 0
+        if int(dut.out_queue_fetch_valid.value):
+            fetch = int(dut.out_queue_fetch_entry.value)
+            assert fetch < len(entries) and fetch not in self.fetched, f"fetch of {fetch}"
+            self.fetched.add(fetch)
+            self.results[cycle + FETCH_LATENCY] = entries[fetch]
+        word = self.results.pop(cycle, None)
+        dut.queue_out_fetch_valid_q.value = int(word is not None)
+        if word is not None:
+            dut.queue_out_fetch_desc_q.value = cs.pack(cs.DESC, word.desc)
+            dut.queue_out_fetch_timeout_q.value = word.timeout
+        else:
+            dut.queue_out_fetch_timeout_q.value = 0
+
+    async def run(self):
+        expected = self.stream.expected()
+        total = len(self.stream.rows) + OUT_LATENCY + 4
+        for cycle in range(total):
+            self.drive_row(cycle)
+            self.serve_queue(cycle)
+            await FallingEdge(self.dut.clk)
+            source = cycle + 1 - OUT_LATENCY
+            tvalid = int(self.dut.m_axis_rx_tvalid.value)
+            user = int(self.dut.m_axis_rx_tuser.value)
+            if source < 0 or source >= len(expected):
+                assert tvalid == 0, f"cycle {cycle}: beat without a row"
+                continue
+            want_valid, want_user, want_data = expected[source]
+            assert tvalid == want_valid, f"row {source}: tvalid {tvalid}"
+            if not want_valid:
+                continue
+            assert user == want_user, (f"row {source}: tuser {cs.unpack(USER, user)} "
+                                       f"expected {cs.unpack(USER, want_user)}")
+            data = int(self.dut.m_axis_rx_tdata.value)
+            assert data == want_data, f"row {source}: data differs by {data ^ want_data:x}"
+        assert self.fetched == set(range(len(self.stream.entries))), "entries left unfetched"
+
+
+async def check(dut, stream):
+    bench = Bench(dut, stream)
+    await bench.start()
+    await bench.run()
+
+
+@cocotb.test()
+async def split_rows_and_corrections(dut):
+    """Back-to-back payload codewords sharing rows, with corrections at both ends of each,
+    in the same beat as the neighbour's, plus idle gaps and symbols outside codewords."""
+    rng = random.Random(1)
+    stream = Stream(rng, first_row=1000)
+    stream.idle(3)
+    stream.skip(3)
+    n = 11 * W + 5
+    stream.codeword(n, tag=10)
+    stream.codeword(n, tag=11, gaps={2 * W: 3, 5 * W + 1: 8})
+    stream.codeword(n + 7, tag=12)
+    stream.skip(W + 2)
+    stream.codeword(n, tag=13)
+    stream.idle(2)
+    for index in range(6):
+        stream.codeword(n + rng.randrange(W), tag=20 + index)
+    await check(dut, stream)
+
+
+@cocotb.test()
+async def status_fields(dut):
+    """Uncorrectable, rescued, timeout and low-confidence results, and an end tag taken from
+    the descriptor."""
+    rng = random.Random(2)
+    stream = Stream(rng, first_row=5)
+    n = 11 * W
+    word = stream.codeword(n, tag=1)
+    word.desc["fail"] = 1
+    word = stream.codeword(n, tag=2)
+    word.desc.update(fail=1, rescued=1)
+    stream.codeword(n, tag=3, timeout=1)
+    word = stream.codeword(n, tag=4)
+    word.desc.update(lowconf=1)
+    word.desc["prof"]["tag"] = 99
+    word = stream.codeword(n, tag=5)
+    word.desc["ncorr"] = cs.CORR_MAX
+    word.desc["corr"] = [{"offset": 3 * j, "value": 1 + j} for j in range(cs.CORR_MAX)]
+    stream.idle(1)
+    await check(dut, stream)
+
+
+@cocotb.test()
+async def framing_cases(dut):
+    """Aborts by a strobe, by a rejected strobe and by a gap, a header within one beat that
+    aborts the open codeword in its own beat, an overrun header, and decodes around them."""
+    rng = random.Random(3)
+    stream = Stream(rng, first_row=300)
+    n = 11 * W
+    stream.codeword(n, tag=1)
+    stream.codeword(n, tag=2, length=3 * W + 4)
+    stream.codeword(n, tag=3)
+    stream.codeword(n, tag=4, length=W)
+    stream.reject(1, 77)
+    stream.skip(W)
+    stream.reject(0, 78)
+    stream.skip(W)
+    stream.codeword(n, tag=5, length=2 * W)
+    stream.idle(9)
+    stream.idle(2)
+    stream.codeword(n, tag=6, length=W + 3)
+    stream.skip(W - 3)
+    stream.codeword(W // 2, kind=1, tag=7)
+    stream.skip(W // 2)
+    stream.codeword(W // 2, kind=1, tag=8, overrun=True)
+    stream.skip(W // 2)
+    stream.codeword(W, kind=1, tag=9)
+    stream.codeword(n, tag=10)
+    stream.idle(3)
+    await check(dut, stream)

@@ -1,0 +1,388 @@
+"""cocotb tests of crs_soft_queue with a scoreboard of entries and descriptors."""
+
+import random
+from collections import defaultdict
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from units import crs_structs as cs
+
+FETCH_LATENCY = 3
+ANSWER_WINDOW = 6
+
+
+def random_desc(rng):
+    ncorr = rng.randrange(cs.CORR_MAX + 1)
+    desc = {
+        "prof": {"tag": rng.randrange(256), "n": rng.randrange(1024), "k": rng.randrange(1024),
+                 "t": rng.randrange(32), "eta": rng.randrange(8), "soft_en": rng.randrange(2)},
+        "fail": rng.randrange(2),
+        "rescued": rng.randrange(2),
+        "lowconf": rng.randrange(2),
+        "ncorr": ncorr,
+        "corr": [{"offset": rng.randrange(1024), "value": rng.randrange(1024)}
+                 for _ in range(cs.CORR_MAX)],
+    }
+    return cs.unpack(cs.DESC, cs.pack(cs.DESC, desc))
+
+
+class Entry:
+    def __init__(self, start_row, kind):
+        self.start_row = start_row
+        self.kind = kind
+        self.hard = None
+        self.merged = None
+        self.claimed = False
+        self.fetched = False
+        self.fetch_sampled = False
+
+
+class QueueBench:
+    """Actions are scheduled by falling-edge index and sampled at the next rising edge."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.actions = defaultdict(list)
+        self.entries = {}
+        self.alloc_next = 0
+        self.fetch_next = 0
+        self.merges = []
+        self.answers = []
+        self.fetch_due = {}
+        self.fetched = []
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle()
+        self.dut.out_queue_probe_entry.value = 0
+        self.dut.rst_n.value = 0
+        await Timer(5, unit="ns")
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        await FallingEdge(self.dut.clk)
+
+    def idle(self):
+        dut = self.dut
+        dut.front_queue_marks_q.value = 0
+        dut.chien_queue_wr_valid_q.value = 0
+        dut.chien_queue_wr_entry_q.value = 0
+        dut.chien_queue_wr_desc_q.value = 0
+        dut.soft_queue_claim_valid_q.value = 0
+        dut.soft_queue_claim_entry_q.value = 0
+        dut.soft_queue_merge_valid_q.value = 0
+        dut.soft_queue_merge_q.value = 0
+        dut.out_queue_fetch_valid.value = 0
+        dut.out_queue_fetch_entry.value = 0
+
+    # scheduling
+    def at(self, cycle, action, *args):
+        assert all(action != other for other, _ in self.actions[cycle]), \
+            f"two {action} actions at cycle {cycle} share one port"
+        self.actions[cycle].append((action, args))
+
+    def free(self, cycle, action):
+        return all(action != other for other, _ in self.actions[cycle])
+
+    def alloc(self, cycle, start_row=None, kind=0, overrun=False):
+        """Returns the entry the front end would allocate, or None for an overrun."""
+        if start_row is None:
+            start_row = self.rng.randrange(1024)
+        entry = None if overrun else self.alloc_next
+        if not overrun:
+            self.alloc_next = (self.alloc_next + 1) % cs.QUEUE_DEPTH
+        self.at(cycle, "alloc", entry, start_row, kind, overrun)
+        return entry
+
+    def hard(self, cycle, entry, desc=None):
+        desc = desc or random_desc(self.rng)
+        self.at(cycle, "hard", entry, desc)
+        return desc
+
+    def claim(self, cycle, entry):
+        self.at(cycle, "claim", entry)
+
+    def merge(self, cycle, entry, desc=None):
+        desc = desc or random_desc(self.rng)
+        self.at(cycle, "merge", entry, desc)
+        return desc
+
+    def fetch(self, cycle):
+        entry = self.fetch_next
+        self.fetch_next = (self.fetch_next + 1) % cs.QUEUE_DEPTH
+        self.at(cycle, "fetch", entry)
+        return entry
+
+    # driving
+    def apply(self, action, args):
+        dut = self.dut
+        if action == "alloc":
+            entry, start_row, kind, overrun = args
+            marks = {"eop": 1, "eop_overrun": int(overrun), "eop_entry": entry or 0,
+                     "eop_start_row": start_row, "eop_kind": kind, "valid": 1,
+                     "row": self.rng.randrange(1024)}
+            dut.front_queue_marks_q.value = cs.pack(cs.MARKS, marks)
+            if not overrun:
+                self.entries[entry] = Entry(start_row, kind)
+        elif action == "hard":
+            entry, desc = args
+            dut.chien_queue_wr_valid_q.value = 1
+            dut.chien_queue_wr_entry_q.value = entry
+            dut.chien_queue_wr_desc_q.value = cs.pack(cs.DESC, desc)
+            self.entries[entry].hard = desc
+        elif action == "claim":
+            (entry,) = args
+            dut.soft_queue_claim_valid_q.value = 1
+            dut.soft_queue_claim_entry_q.value = entry
+            self.entries[entry].claimed = True
+        elif action == "merge":
+            entry, desc = args
+            dut.soft_queue_merge_valid_q.value = 1
+            dut.soft_queue_merge_q.value = cs.pack(cs.MERGE, {"entry": entry, "desc": desc})
+            self.merges.append((self.cycle, entry, desc, self.entries.get(entry)))
+        elif action == "fetch":
+            (entry,) = args
+            dut.out_queue_fetch_valid.value = 1
+            dut.out_queue_fetch_entry.value = entry
+            self.fetch_due[self.cycle + FETCH_LATENCY] = (entry, self.entries[entry])
+            self.entries[entry].fetch_sampled = True
+        elif action == "reset":
+            dut.rst_n.value = 0
+        elif action == "release":
+            dut.rst_n.value = 1
+        else:
+            raise ValueError(action)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            self.idle()
+            for action, args in self.actions.pop(self.cycle, []):
+                self.apply(action, args)
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.observe()
+
+    def drop_pending(self):
+        """A reset discards the scheduled fetch results and unanswered merges."""
+        self.fetch_due.clear()
+        self.merges = self.merges[:len(self.answers)]
+        self.entries.clear()
+        self.alloc_next = 0
+        self.fetch_next = 0
+
+    # checking
+    def observe(self):
+        dut = self.dut
+        ack = int(dut.queue_soft_merge_ack_q.value)
+        drop = int(dut.queue_soft_merge_drop_q.value)
+        assert not (ack and drop), f"cycle {self.cycle}: ack and drop together"
+        if ack or drop:
+            index = len(self.answers)
+            assert index < len(self.merges), f"cycle {self.cycle}: answer without a merge"
+            issued, entry, desc, record = self.merges[index]
+            assert self.cycle - issued <= ANSWER_WINDOW, f"merge at {issued} answered late"
+            self.answers.append("ack" if ack else "drop")
+            if ack:
+                assert record is not None and not record.fetched, \
+                    f"cycle {self.cycle}: merge into entry {entry} acknowledged after its fetch"
+                record.merged = desc
+        for issued, _, _, _ in self.merges[len(self.answers):]:
+            assert self.cycle - issued <= ANSWER_WINDOW, f"merge at {issued} not answered"
+
+        valid = int(dut.queue_out_fetch_valid_q.value)
+        due = self.fetch_due.pop(self.cycle, None)
+        if due is None:
+            assert valid == 0, f"cycle {self.cycle}: fetch result without a fetch"
+            return
+        assert valid == 1, f"cycle {self.cycle}: fetch result missing"
+        entry, record = due
+        got = cs.unpack(cs.DESC, int(dut.queue_out_fetch_desc_q.value))
+        expected = record.merged if record.merged is not None else record.hard
+        assert got == expected, f"cycle {self.cycle}: descriptor of entry {entry}"
+        timeout = int(dut.queue_out_fetch_timeout_q.value)
+        expected_timeout = int(record.claimed and record.merged is None)
+        assert timeout == expected_timeout, f"cycle {self.cycle}: timeout of entry {entry}"
+        record.fetched = True
+        self.fetched.append((entry, "merged" if record.merged is not None else "hard", timeout))
+
+    async def probe(self, entry):
+        """Probe outputs are combinational; read them before the next rising edge."""
+        self.dut.out_queue_probe_entry.value = entry
+        await Timer(250, unit="ps")
+        return int(self.dut.queue_out_probe_live.value), int(
+            self.dut.queue_out_probe_start_row.value)
+
+
+async def fresh(dut, seed):
+    bench = QueueBench(dut, seed)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def alloc_hard_fetch_order(dut):
+    """Entries wrap twice around the queue; each fetch returns its hard descriptor exactly
+    three stages later, and probes follow allocation and fetch."""
+    bench = await fresh(dut, 3)
+    count = 2 * cs.QUEUE_DEPTH + 40
+    spacing = 11
+    lag = 300
+    for index in range(count):
+        cycle = 5 + index * spacing
+        entry = bench.alloc(cycle, start_row=(index * 37) % 1024, kind=0)
+        # the hard result shares cycles with fetches of older entries
+        bench.hard(cycle + 40 + (index % 3), entry)
+        bench.fetch(cycle + lag + (index % 2))
+        if index % 7 == 0:
+            bench.alloc(cycle + 3, overrun=True)
+    probes = {0: 0, 1: 0}
+    total = 5 + count * spacing + lag + 20
+    while bench.cycle < total:
+        await bench.run(1)
+        if bench.cycle % 29 == 0 and bench.entries:
+            entry = bench.rng.choice(list(bench.entries))
+            record = bench.entries[entry]
+            live, row = await bench.probe(entry)
+            expected = int(not record.fetch_sampled)
+            assert live == expected, f"cycle {bench.cycle}: probe live of entry {entry}"
+            if live:
+                assert row == record.start_row, f"cycle {bench.cycle}: probe row of {entry}"
+            probes[live] += 1
+    assert len(bench.fetched) == count
+    assert min(probes.values()) > 10, probes
+
+
+@cocotb.test()
+async def merge_fetch_meeting(dut):
+    """A merge before the fetch is returned, a merge in the fetch cycle or later is dropped,
+    a hard result after a merge is discarded, and a hard write waiting for the port lands
+    before a merge of the same entry."""
+    bench = await fresh(dut, 5)
+    entries = [bench.alloc(2 + index, start_row=index) for index in range(8)]
+    for index, entry in enumerate(entries):
+        if index not in (5, 6):
+            bench.hard(20 + 11 * index, entry)
+
+    # entry 0: merge two cycles before the fetch
+    bench.merge(200, entries[0])
+    # entry 1: merge and fetch in the same cycle
+    bench.merge(215, entries[1])
+    # entry 2: merge one cycle after the fetch
+    bench.merge(231, entries[2])
+    # entry 3: merge long after the fetch
+    bench.merge(260, entries[3])
+    # entry 4: merge one cycle before its fetch
+    bench.merge(244, entries[4])
+    # entry 5: merge first, hard result later is discarded
+    bench.merge(150, entries[5])
+    bench.hard(170, entries[5])
+    # entry 6: hard write held by the fetch of entry 5, merge of the same entry behind it
+    bench.hard(250, entries[6])
+    bench.merge(251, entries[6])
+    # entry 7: plain hard result
+
+    bench.fetch(202)
+    bench.fetch(215)
+    bench.fetch(230)
+    bench.fetch(240)
+    bench.fetch(245)
+    bench.fetch(250)
+    bench.fetch(254)
+    bench.fetch(270)
+    await bench.run(300)
+
+    outcome = {entry: kind for entry, kind, _ in bench.fetched}
+    assert outcome == {0: "merged", 1: "hard", 2: "hard", 3: "hard", 4: "merged", 5: "merged",
+                       6: "merged", 7: "hard"}, outcome
+    assert bench.answers == ["ack", "ack", "drop", "drop", "ack", "ack", "drop"], bench.answers
+
+
+@cocotb.test()
+async def claim_and_timeout(dut):
+    """Timeout is reported for a claimed entry without a merge, including one whose merge
+    came too late, and never for unclaimed or merged entries."""
+    bench = await fresh(dut, 7)
+    entries = [bench.alloc(2 + index, start_row=index) for index in range(5)]
+    for index, entry in enumerate(entries):
+        bench.hard(20 + 11 * index, entry)
+    bench.claim(80, entries[0])
+    bench.claim(81, entries[1])
+    bench.merge(90, entries[1])
+    bench.claim(82, entries[3])
+    bench.merge(151, entries[3])
+    bench.merge(100, entries[4])
+    for index in range(5):
+        bench.fetch(120 + 10 * index)
+    await bench.run(200)
+    timeouts = {entry: timeout for entry, _, timeout in bench.fetched}
+    assert timeouts == {0: 1, 1: 0, 2: 0, 3: 1, 4: 0}, timeouts
+    assert bench.answers == ["ack", "ack", "drop"], bench.answers
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Codewords end every 11 to 20 cycles, fetches follow in order, and claims and merges
+    land at random times around the fetch, some in the fetch cycle."""
+    bench = await fresh(dut, 9)
+    cycle = 4
+    last_merge = -100
+    for _ in range(400):
+        cycle += bench.rng.randrange(11, 21)
+        entry = bench.alloc(cycle, start_row=bench.rng.randrange(1024),
+                            kind=0)
+        bench.hard(cycle + 100, entry)
+        fetch_at = cycle + 400
+        bench.fetch(fetch_at)
+        if bench.rng.random() < 0.5:
+            claim_at = cycle + bench.rng.randrange(5, 300)
+            while not bench.free(claim_at, "claim"):
+                claim_at += 1
+            bench.claim(claim_at, entry)
+        if bench.rng.random() < 0.5:
+            merge_at = fetch_at + bench.rng.choice([-30, -3, -2, -1, 0, 0, 1, 2, 5])
+            if merge_at - last_merge >= 8:
+                bench.merge(merge_at, entry)
+                last_merge = merge_at
+    await bench.run(cycle + 420)
+    assert len(bench.fetched) == 400
+    kinds = {kind for _, kind, _ in bench.fetched}
+    assert kinds == {"hard", "merged"}
+    assert "drop" in bench.answers and "ack" in bench.answers
+
+
+@cocotb.test()
+async def reset_with_full_queue(dut):
+    """A reset with every entry live, a merge in its holding register and a fetch in flight
+    leaves no live entry, no fetch result and no merge answer; the queue then restarts at
+    entry 0 with fresh descriptors."""
+    bench = await fresh(dut, 13)
+    for index in range(cs.QUEUE_DEPTH):
+        entry = bench.alloc(2 + index, start_row=index)
+        if index < 40:
+            bench.hard(300 + 11 * index, entry)
+            bench.claim(301 + 11 * index, entry)
+    fetch_at = 800
+    bench.fetch(fetch_at)
+    bench.merge(fetch_at + 1, 100)
+    bench.at(fetch_at + 2, "reset")
+    bench.at(fetch_at + 5, "release")
+    await bench.run(fetch_at + 2)
+    assert bench.answers == []
+    bench.drop_pending()
+    await bench.run(11)
+    for entry in (0, 1, 100, 255):
+        live, _ = await bench.probe(entry)
+        assert live == 0, f"entry {entry} live after reset"
+
+    start = bench.cycle + 2
+    bench.merge(start, 0)
+    bench.merge(start + 8, 200)
+    entry = bench.alloc(start + 20, start_row=7)
+    bench.hard(start + 40, entry)
+    bench.fetch(start + 60)
+    await bench.run(80)
+    assert bench.answers == ["drop", "drop"], bench.answers
+    assert bench.fetched and bench.fetched[-1] == (0, "hard", 0), bench.fetched

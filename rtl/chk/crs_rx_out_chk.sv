@@ -1,0 +1,81 @@
+module crs_rx_out_chk
+  import crs_pkg::*;
+#(
+    parameter int unsigned GF_M      = 10,
+    parameter int unsigned BEAT_SYMS = 48
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                               m_axis_rx_tvalid,
+    input logic          [BEAT_SYMS*GF_M-1:0] m_axis_rx_tdata,
+    input crs_rx_tuser_t                      m_axis_rx_tuser,
+    input logic                               queue_out_fetch_valid_q,
+    input logic                               exists_s4,
+    input logic                               sop_s4
+);
+
+  crs_rx_tuser_t user;
+  logic          start_mark;
+
+  assign user = m_axis_rx_tuser;
+  assign start_mark = user.sop || user.rej;
+
+  // descriptor meets its start row
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_out_fetch_valid_q |-> exists_s4 && sop_s4)
+  else $error("fetched descriptor does not meet a start row");
+
+  // marks of one beat
+  assert property (@(posedge clk) disable iff (!rst_n) !(user.sop && user.rej))
+  else $error("beat holds both a start and a rejected strobe");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      user.nodata |-> !start_mark && !user.eop && user.abort)
+  else $error("beat without symbols carries marks other than abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_rx_tvalid |-> user == '0)
+  else $error("tuser not zero without tvalid");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_rx_tvalid && user.nodata |-> m_axis_rx_tdata == '0)
+  else $error("beat without symbols carries data");
+
+  // mark fields
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start_mark |-> user.sop_idx == '0 && user.sop_kind == KIND_PAYLOAD && user.sop_tag == '0)
+  else $error("start fields without a start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !user.abort |-> user.abort_kind == KIND_PAYLOAD && user.abort_tag == '0)
+  else $error("abort fields without an abort");
+
+  // end status only with an end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !user.eop |-> user.eop_idx == '0 && user.eop_kind == KIND_PAYLOAD && user.eop_tag == '0 &&
+      user.corr_cnt == '0 && !user.uncorr && !user.rescued && !user.timeout && !user.lowconf &&
+      !user.overrun)
+  else $error("end status without an end");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(user.uncorr && user.rescued))
+  else $error("codeword both uncorrectable and rescued");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      user.overrun |-> user.corr_cnt == '0 && !user.uncorr && !user.rescued && !user.timeout)
+  else $error("overrun codeword carries a decode status");
+
+endmodule
+
+bind crs_rx_out crs_rx_out_chk #(
+    .GF_M     (GF_M),
+    .BEAT_SYMS(BEAT_SYMS)
+) u_crs_rx_out_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .m_axis_rx_tvalid       (m_axis_rx_tvalid),
+    .m_axis_rx_tdata        (m_axis_rx_tdata),
+    .m_axis_rx_tuser        (m_axis_rx_tuser),
+    .queue_out_fetch_valid_q(queue_out_fetch_valid_q),
+    .exists_s4              (exists_s4),
+    .sop_s4                 (sop_s4)
+);

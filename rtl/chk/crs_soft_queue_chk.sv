@@ -1,0 +1,145 @@
+module crs_soft_queue_chk
+  import crs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // entry fields only
+    input crs_marks_t front_queue_marks_q,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                    chien_queue_wr_valid_q,
+    input logic       [QIDX_W-1:0] chien_queue_wr_entry_q,
+    input logic                    soft_queue_claim_valid_q,
+    input logic       [QIDX_W-1:0] soft_queue_claim_entry_q,
+    input logic                    soft_queue_merge_valid_q,
+    // verilator lint_off UNUSEDSIGNAL
+    // entry only
+    input crs_merge_t              soft_queue_merge_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                    queue_soft_merge_ack_q,
+    input logic                    queue_soft_merge_drop_q,
+    input logic                    out_queue_fetch_valid,
+    input logic       [QIDX_W-1:0] out_queue_fetch_entry,
+    input logic                    queue_out_fetch_valid_q,
+
+    input logic                         alloc,
+    input logic       [QUEUE_DEPTH-1:0] live_q,
+    input crs_kind_e  [QUEUE_DEPTH-1:0] kind_q,
+    input logic                         hard_hold_valid_q,
+    input logic                         hard_leave,
+    input logic                         merge_hold_valid_q,
+    input logic                         merge_leave,
+    input logic                         merge_go,
+    // verilator lint_off UNUSEDSIGNAL
+    // entry only
+    input crs_merge_t                   merge_hold_q
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  // expected entries
+  logic [QIDX_W-1:0] alloc_next_q;
+  logic [QIDX_W-1:0] fetch_next_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_next_q <= '0;
+      fetch_next_q <= '0;
+    end else begin
+      if (alloc) begin
+        alloc_next_q <= alloc_next_q + 1'b1;
+      end
+      if (out_queue_fetch_valid) begin
+        fetch_next_q <= fetch_next_q + 1'b1;
+      end
+    end
+  end
+
+  // allocation
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> !live_q[front_queue_marks_q.eop_entry])
+  else $error("queue overflow, entry %0d allocated while live", front_queue_marks_q.eop_entry);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> front_queue_marks_q.eop_entry == alloc_next_q)
+  else $error("entry %0d allocated out of order", front_queue_marks_q.eop_entry);
+
+  // fetch
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_queue_fetch_valid |-> live_q[out_queue_fetch_entry])
+  else $error("queue underflow, entry %0d fetched while not live", out_queue_fetch_entry);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_queue_fetch_valid |-> out_queue_fetch_entry == fetch_next_q)
+  else $error("entry %0d fetched out of order", out_queue_fetch_entry);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_queue_fetch_valid |-> ##3 queue_out_fetch_valid_q)
+  else $error("fetch result missing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_out_fetch_valid_q |-> $past(
+      out_queue_fetch_valid, 3
+  ))
+  else $error("fetch result without a fetch");
+
+  // hard results and claims
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q |->
+      live_q[chien_queue_wr_entry_q] && kind_q[chien_queue_wr_entry_q] == KIND_PAYLOAD)
+  else
+    $error("hard result for entry %0d, which is not a live payload entry", chien_queue_wr_entry_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_queue_claim_valid_q |-> live_q[soft_queue_claim_entry_q])
+  else $error("claim of entry %0d, which is not live", soft_queue_claim_entry_q);
+
+  // holding registers
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q |-> !hard_hold_valid_q || hard_leave)
+  else $error("hard write holding register overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_queue_merge_valid_q |-> !merge_hold_valid_q || merge_leave)
+  else $error("merge holding register overflow");
+
+  // merges
+  assert property (@(posedge clk) disable iff (!rst_n) merge_go |-> live_q[merge_hold_q.entry])
+  else $error("merge written into locked entry %0d", merge_hold_q.entry);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(queue_soft_merge_ack_q && queue_soft_merge_drop_q))
+  else $error("merge both acknowledged and dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_queue_merge_valid_q && out_queue_fetch_valid &&
+      soft_queue_merge_q.entry == out_queue_fetch_entry |-> ##2 queue_soft_merge_drop_q)
+  else $error("merge that met a fetch of its entry was not dropped");
+
+endmodule
+
+bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .front_queue_marks_q     (front_queue_marks_q),
+    .chien_queue_wr_valid_q  (chien_queue_wr_valid_q),
+    .chien_queue_wr_entry_q  (chien_queue_wr_entry_q),
+    .soft_queue_claim_valid_q(soft_queue_claim_valid_q),
+    .soft_queue_claim_entry_q(soft_queue_claim_entry_q),
+    .soft_queue_merge_valid_q(soft_queue_merge_valid_q),
+    .soft_queue_merge_q      (soft_queue_merge_q),
+    .queue_soft_merge_ack_q  (queue_soft_merge_ack_q),
+    .queue_soft_merge_drop_q (queue_soft_merge_drop_q),
+    .out_queue_fetch_valid   (out_queue_fetch_valid),
+    .out_queue_fetch_entry   (out_queue_fetch_entry),
+    .queue_out_fetch_valid_q (queue_out_fetch_valid_q),
+    .alloc                   (alloc),
+    .live_q                  (live_q),
+    .kind_q                  (kind_q),
+    .hard_hold_valid_q       (hard_hold_valid_q),
+    .hard_leave              (hard_leave),
+    .merge_hold_valid_q      (merge_hold_valid_q),
+    .merge_leave             (merge_leave),
+    .merge_go                (merge_go),
+    .merge_hold_q            (merge_hold_q)
+);

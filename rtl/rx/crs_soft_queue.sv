@@ -1,0 +1,233 @@
+module crs_soft_queue
+  import crs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // only the end fields allocate entries
+    input crs_marks_t front_queue_marks_q,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                   chien_queue_wr_valid_q,
+    input logic      [QIDX_W-1:0] chien_queue_wr_entry_q,
+    input crs_desc_t              chien_queue_wr_desc_q,
+
+    input  logic                    soft_queue_claim_valid_q,
+    input  logic       [QIDX_W-1:0] soft_queue_claim_entry_q,
+    input  logic                    soft_queue_merge_valid_q,
+    input  crs_merge_t              soft_queue_merge_q,
+    output logic                    queue_soft_merge_ack_q,
+    output logic                    queue_soft_merge_drop_q,
+
+    input  logic [QIDX_W-1:0] out_queue_probe_entry,
+    output logic              queue_out_probe_live,
+    output logic [ ROW_W-1:0] queue_out_probe_start_row,
+
+    input  logic                   out_queue_fetch_valid,
+    input  logic      [QIDX_W-1:0] out_queue_fetch_entry,
+    output logic                   queue_out_fetch_valid_q,
+    output crs_desc_t              queue_out_fetch_desc_q,
+    output logic                   queue_out_fetch_timeout_q
+);
+
+  // entry state
+  logic       [QUEUE_DEPTH-1:0]            live_q;
+  logic       [QUEUE_DEPTH-1:0]            pending_q;
+  logic       [QUEUE_DEPTH-1:0]            merged_q;
+  logic       [QUEUE_DEPTH-1:0][ROW_W-1:0] start_row_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker only
+  crs_kind_e  [QUEUE_DEPTH-1:0]            kind_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                                    alloc;
+  logic                                    hard_hold_valid_q;
+  logic       [     QIDX_W-1:0]            hard_hold_entry_q;
+  crs_desc_t                               hard_hold_desc_q;
+  logic                                    merge_hold_valid_q;
+  crs_merge_t                              merge_hold_q;
+  logic                                    fetch_valid_s1;
+  logic       [     QIDX_W-1:0]            fetch_entry_s1;
+  logic                                    hard_skip;
+  logic                                    hard_go;
+  logic                                    hard_leave;
+  logic                                    merge_dead;
+  logic                                    merge_go;
+  logic                                    merge_leave;
+
+  assign alloc = front_queue_marks_q.eop && !front_queue_marks_q.eop_overrun;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+    end else begin
+      if (out_queue_fetch_valid) begin
+        live_q[out_queue_fetch_entry] <= 1'b0;
+      end
+      if (alloc) begin
+        live_q[front_queue_marks_q.eop_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      if (soft_queue_claim_valid_q) begin
+        pending_q[soft_queue_claim_entry_q] <= 1'b1;
+      end
+      if (alloc) begin
+        pending_q[front_queue_marks_q.eop_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merged_q <= '0;
+    end else begin
+      if (merge_go) begin
+        merged_q[merge_hold_q.entry] <= 1'b1;
+      end
+      if (alloc) begin
+        merged_q[front_queue_marks_q.eop_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      start_row_q[front_queue_marks_q.eop_entry] <= front_queue_marks_q.eop_start_row;
+      kind_q[front_queue_marks_q.eop_entry]      <= front_queue_marks_q.eop_kind;
+    end
+  end
+
+  // probe
+  assign queue_out_probe_live = live_q[out_queue_probe_entry];
+  assign queue_out_probe_start_row = start_row_q[out_queue_probe_entry];
+
+  // port arbitration, fetch first, then hard writes, then merges
+  // A merge checks the live bit when it reaches the port, so a fetch sampled at
+  // the same edge as the merge, or at any edge before its write, drops it. A
+  // hard result that finds the entry already merged is discarded, so the soft
+  // result is never overwritten.
+  assign hard_skip = hard_hold_valid_q && merged_q[hard_hold_entry_q];
+  assign hard_go = hard_hold_valid_q && !hard_skip && !fetch_valid_s1;
+  assign hard_leave = hard_go || hard_skip;
+  assign merge_dead = merge_hold_valid_q && !live_q[merge_hold_q.entry];
+  assign merge_go = merge_hold_valid_q && !merge_dead && !fetch_valid_s1 && !hard_go;
+  assign merge_leave = merge_go || merge_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_hold_valid_q  <= 1'b0;
+      merge_hold_valid_q <= 1'b0;
+    end else begin
+      hard_hold_valid_q  <= chien_queue_wr_valid_q || (hard_hold_valid_q && !hard_leave);
+      merge_hold_valid_q <= soft_queue_merge_valid_q || (merge_hold_valid_q && !merge_leave);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chien_queue_wr_valid_q) begin
+      hard_hold_entry_q <= chien_queue_wr_entry_q;
+      hard_hold_desc_q  <= chien_queue_wr_desc_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (soft_queue_merge_valid_q) begin
+      merge_hold_q <= soft_queue_merge_q;
+    end
+  end
+
+  // merge answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_soft_merge_ack_q  <= 1'b0;
+      queue_soft_merge_drop_q <= 1'b0;
+    end else begin
+      queue_soft_merge_ack_q  <= merge_go;
+      queue_soft_merge_drop_q <= merge_dead;
+    end
+  end
+
+  // descriptor array
+  logic                   ram_en;
+  logic                   ram_we;
+  logic      [QIDX_W-1:0] ram_addr;
+  logic      [DESC_W-1:0] ram_wdata;
+  // verilator lint_off UNUSEDSIGNAL
+  // padding above the descriptor
+  logic      [DESC_W-1:0] ram_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+  crs_desc_t              write_desc;
+
+  assign write_desc = hard_go ? hard_hold_desc_q : merge_hold_q.desc;
+  assign ram_en = fetch_valid_s1 || hard_go || merge_go;
+  assign ram_we = !fetch_valid_s1;
+  assign ram_wdata = DESC_W'(write_desc);
+
+  always_comb begin
+    if (fetch_valid_s1) begin
+      ram_addr = fetch_entry_s1;
+    end else if (hard_go) begin
+      ram_addr = hard_hold_entry_q;
+    end else begin
+      ram_addr = merge_hold_q.entry;
+    end
+  end
+
+  crs_ram_sp #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(DESC_W)
+  ) u_desc_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // fetch pipeline
+  // The read waits one cycle in stage 1 so that the port request comes from
+  // a flop. Timeout is taken after the fetch edge, when a merge written at that
+  // edge is already visible.
+  logic fetch_timeout_s1;
+  logic fetch_valid_s2;
+  logic fetch_timeout_s2;
+
+  assign fetch_timeout_s1 = pending_q[fetch_entry_s1] && !merged_q[fetch_entry_s1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_s1            <= 1'b0;
+      fetch_valid_s2            <= 1'b0;
+      fetch_timeout_s2          <= 1'b0;
+      queue_out_fetch_valid_q   <= 1'b0;
+      queue_out_fetch_timeout_q <= 1'b0;
+    end else begin
+      fetch_valid_s1            <= out_queue_fetch_valid;
+      fetch_valid_s2            <= fetch_valid_s1;
+      fetch_timeout_s2          <= fetch_valid_s1 && fetch_timeout_s1;
+      queue_out_fetch_valid_q   <= fetch_valid_s2;
+      queue_out_fetch_timeout_q <= fetch_timeout_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_queue_fetch_valid) begin
+      fetch_entry_s1 <= out_queue_fetch_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid_s2) begin
+      queue_out_fetch_desc_q <= crs_desc_t'(ram_rdata[DESC_USED_W-1:0]);
+    end
+  end
+
+endmodule
