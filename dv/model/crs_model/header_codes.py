@@ -33,7 +33,10 @@ class HeaderCode:
     """
 
     def __init__(self, n, k, first_root=1):
-        field = galois.GF(n + 1)
+        # pure-python arithmetic, as compiling the JIT kernels costs seconds for a few dozen
+        # encodes. galois shares the class, so other users of these small fields run in this
+        # mode too.
+        field = galois.GF(n + 1, compile="python-calculate")
         m = field.degree
         if n != field.order - 1 or not 0 < k < n:
             raise ValueError(f"no full-length RS({n}, {k}) code")
@@ -52,23 +55,17 @@ class HeaderCode:
         if np.linalg.matrix_rank(galois.GF2(basis)) != m:
             raise ValueError("galois returned a non-normal element")
         self.basis = conjugates
+        coords = (np.arange(n + 1)[:, None] >> np.arange(m)) & 1
+        self.to_value = np.asarray(field.Vector(galois.GF2(coords) @ galois.GF2(basis)),
+                                   dtype=np.int64)
         self.to_coords = np.zeros((n + 1, m), dtype=np.uint8)
-        self.to_value = np.zeros(n + 1, dtype=np.int64)
-        for value in range(n + 1):
-            coords = np.array([(value >> q) & 1 for q in range(m)], dtype=np.int64)
-            element = galois.GF2(coords) @ galois.GF2(basis)
-            poly_value = int(field.Vector(element))
-            self.to_coords[poly_value] = coords
-            self.to_value[value] = poly_value
+        self.to_coords[self.to_value] = coords
 
         # binary generator, one row per message coordinate
-        rows = []
+        messages = field.Zeros((k * m, k))
         for t in range(k):
-            for q in range(m):
-                message = field.Zeros(k)
-                message[t] = conjugates[q]
-                rows.append(self.symbols_to_bits(self.rs.encode(message)))
-        self.G = np.array(rows, dtype=np.uint8)
+            messages[t * m:(t + 1) * m, t] = conjugates
+        self.G = self.symbols_to_bits(self.rs.encode(messages)).astype(np.uint8)
         if not np.array_equal(self.G[:, :self.info_bits], np.eye(self.info_bits, dtype=np.uint8)):
             raise ValueError("binary image is not systematic")
         parity = self.G[:, self.info_bits:]
