@@ -3,3 +3,4 @@ rtl/chk/crs_rx_front_chk.sv
 rtl/chk/crs_delay_buffer_chk.sv
 rtl/chk/crs_soft_queue_chk.sv
 rtl/chk/crs_rx_out_chk.sv
+rtl/chk/crs_chien_forney_chk.sv

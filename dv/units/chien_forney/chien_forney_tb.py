@@ -1,0 +1,268 @@
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from cf_stream import (CTX_FIELDS, MARKS_FIELDS, T_MAX, Cases, Codeword, Stream, check_writes,
+                       pack, pack_profile, random_prof, width)
+from rs_model import RsField
+
+GF_M = int(os.environ["CF_GF_M"])
+BEAT_SYMS = int(os.environ["CF_BEAT_SYMS"])
+N_MAX = int(os.environ["CF_N_MAX"])
+GF_POLY = int(os.environ["CF_GF_POLY"])
+FCR = int(os.environ["CF_FCR"])
+SEED = int(os.environ.get("CF_SEED", "1"))
+
+# solver result after the end row: SYN_LATENCY plus the largest BM latency, or a fast BM
+RESULT_LATENCY_MAX = 6 + 44
+RESULT_LATENCY_MIN = 6 + 11
+
+FIELD = RsField(GF_M, GF_POLY, FCR)
+
+
+def n_min():
+    return 11 * BEAT_SYMS
+
+
+async def reset(dut):
+    dut.rst_n.value = 0
+    dut.front_chien_marks_q.value = 0
+    dut.bm_chien_valid_q.value = 0
+    dut.bm_chien_lambda_q.value = 0
+    dut.bm_chien_omega_q.value = 0
+    dut.bm_chien_len_q.value = 0
+    dut.bm_chien_ctx_q.value = 0
+    await ClockCycles(dut.clk, 4)
+    dut.rst_n.value = 1
+
+
+def pack_poly(coeffs):
+    word = 0
+    for c in reversed(coeffs):
+        word = (word << GF_M) | c
+    return word
+
+
+async def run_stream(dut, stream, latency, tail=200):
+    """Drives one row a cycle from reset release and the results latency cycles after each end."""
+    assert width(MARKS_FIELDS) == len(dut.front_chien_marks_q)
+    assert width(CTX_FIELDS) == len(dut.bm_chien_ctx_q)
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    results = {}
+    for cw in stream.normal:
+        assert cw.end + latency not in results
+        results[cw.end + latency] = cw
+    total = len(stream.rows) + latency + tail
+    writes = []
+    for cycle in range(total):
+        # values driven now are taken at the next edge, as row `cycle`
+        await RisingEdge(dut.clk)
+        if cycle < len(stream.rows):
+            row = stream.rows[cycle]
+        else:
+            row = dict(row=cycle % 1024)
+        dut.front_chien_marks_q.value = pack(MARKS_FIELDS, row)
+        cw = results.get(cycle)
+        if cw is not None:
+            dut.bm_chien_valid_q.value = 1
+            dut.bm_chien_lambda_q.value = pack_poly(cw.lam)
+            dut.bm_chien_omega_q.value = pack_poly(cw.omega)
+            dut.bm_chien_len_q.value = cw.length
+            dut.bm_chien_ctx_q.value = pack(
+                CTX_FIELDS,
+                dict(prof=pack_profile(cw.prof), entry=cw.entry, start_row=cw.start % 1024))
+        else:
+            dut.bm_chien_valid_q.value = 0
+        await ReadOnly()
+        # a write seen now is sampled by the queue at the next edge, row cycle + 1
+        if dut.chien_queue_wr_valid_q.value == 1:
+            writes.append((cycle, dut.chien_queue_wr_entry_q.value.to_unsigned(),
+                           dut.chien_queue_wr_desc_q.value.to_unsigned()))
+    await RisingEdge(dut.clk)
+    return writes
+
+
+def pick_latency(rng):
+    return rng.randint(RESULT_LATENCY_MIN, RESULT_LATENCY_MAX)
+
+
+def new_codeword(rng, n=None, t=None):
+    n, t = random_prof(rng, BEAT_SYMS, N_MAX, n, t)
+    return Codeword(n=n, t=t, tag=rng.randrange(256))
+
+
+def fill_errors(cases, rng, cw):
+    roll = rng.random()
+    if roll < 0.1:
+        cases.errors(cw, 0)
+    elif roll < 0.6:
+        cases.errors(cw, rng.randint(1, cw.t))
+    elif roll < 0.7:
+        cases.errors(cw, cw.t, rng.choice(["start", "end"]))
+    elif roll < 0.9:
+        cases.errors(cw, min(cw.t + rng.randint(1, 4), cw.n))
+    elif cw.n < FIELD.order:
+        cases.past_end(cw, rng.randint(0, cw.t - 1))
+    else:
+        cases.errors(cw, rng.randint(0, cw.t))
+
+
+def max_idles(cw):
+    """Idle rows a codeword can take and still end within the solver's contract."""
+    rows = (BEAT_SYMS - 1 + cw.n + BEAT_SYMS - 1) // BEAT_SYMS
+    return max(0, min(8, 31 - rows))
+
+
+async def finish(dut, stream, latency):
+    writes = await run_stream(dut, stream, latency)
+    check_writes(dut._log, stream, writes, FIELD)
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random lengths, strengths, placements, idle rows, aborts and error counts."""
+    rng = random.Random(SEED * 101 + 1)
+    cases = Cases(FIELD, rng)
+    stream = Stream(BEAT_SYMS, rng)
+    stream.idle(3)
+    for _ in range(50):
+        cw = new_codeword(rng)
+        placement = rng.choice(["split", "split", "row"])
+        if rng.random() < 0.12:
+            stream.codeword(cw, placement, stop=rng.randrange(1, cw.n),
+                            abort_idle=rng.random() < 0.5)
+            continue
+        fill_errors(cases, rng, cw)
+        stream.codeword(cw, placement, idles=rng.randint(0, max_idles(cw)))
+        if rng.random() < 0.2:
+            stream.idle(rng.randint(1, 12))
+        elif rng.random() < 0.1:
+            stream.passthrough(rng.randint(1, 3))
+    dut._log.info("%d codewords, %d aborted", len(stream.normal), stream.aborted)
+    await finish(dut, stream, RESULT_LATENCY_MAX)
+
+
+@cocotb.test()
+async def line_rate(dut):
+    """Shortest codewords back to back on split rows, bursts of t errors at both ends."""
+    rng = random.Random(SEED * 101 + 2)
+    cases = Cases(FIELD, rng)
+    stream = Stream(BEAT_SYMS, rng)
+    for index in range(40):
+        cw = new_codeword(rng, n=n_min() + rng.choice([0, 0, 1, 3]), t=T_MAX)
+        where = rng.choice(["start", "end", "end", "random"])
+        cases.errors(cw, T_MAX if where != "random" else rng.randint(T_MAX - 2, T_MAX), where)
+        stream.codeword(cw, "split" if index else "row", lane=rng.randrange(1, BEAT_SYMS))
+    # early results keep the most of them waiting for their replay
+    await finish(dut, stream, RESULT_LATENCY_MIN)
+
+
+@cocotb.test()
+async def special_cases(dut):
+    """Solver results that must fail, and edge cases that must not."""
+    rng = random.Random(SEED * 101 + 3)
+    cases = Cases(FIELD, rng)
+    stream = Stream(BEAT_SYMS, rng)
+    f = FIELD
+
+    def add(cw, idles=0):
+        stream.codeword(cw, rng.choice(["split", "row"]), idles=idles)
+
+    # t = 1 with S_0 = a and S_1 = 0: BM gives Lambda = 1 with L = 1
+    for _ in range(3):
+        cw = new_codeword(rng, t=1)
+        syn = f.GF([rng.randrange(1, f.order + 1), 0])
+        lam, omega, length = f.key_equation(syn, 1)
+        assert length == 1 and lam[1:] == [0] * (len(lam) - 1)
+        cases.direct(cw, lam, omega, length, "t1_syndrome_a_0")
+        assert cw.expect is None
+        add(cw)
+
+    # all-zero syndromes
+    for t in (1, T_MAX):
+        cw = new_codeword(rng, t=t)
+        cases.errors(cw, 0)
+        add(cw)
+
+    # root past the shortened length, with and without other errors
+    for extra in (0, 1, 5, T_MAX - 1):
+        cw = new_codeword(rng, n=rng.randint(n_min(), min(N_MAX, f.order - 1)), t=T_MAX)
+        cases.past_end(cw, extra)
+        add(cw)
+
+    # shortest and longest codewords with their ends in error
+    for n in (n_min(), N_MAX):
+        cw = new_codeword(rng, n=n, t=T_MAX)
+        cases.errors(cw, T_MAX, "end")
+        add(cw)
+        cw = new_codeword(rng, n=n, t=T_MAX)
+        cases.errors(cw, T_MAX, "start")
+        add(cw, idles=8 if n == n_min() else 0)
+
+    # an error value of zero: Omega vanishes at one of the roots
+    for _ in range(2):
+        cw = new_codeword(rng, t=4)
+        degrees = [cw.n - 1 - o for o in rng.sample(range(cw.n), 3)]
+        lam = cases.lambda_of(degrees)
+        omega = cases.lambda_of(degrees[:1])
+        cases.direct(cw, lam, omega, 3, "zero_value")
+        assert cw.expect is None
+        add(cw)
+
+    # a double root makes Lambda' vanish there and leaves too few roots
+    cw = new_codeword(rng, t=4)
+    degrees = [cw.n - 1 - o for o in rng.sample(range(cw.n), 2)]
+    lam = cases.lambda_of(degrees + degrees[:1])
+    cases.direct(cw, lam, cases.lambda_of(degrees[1:]), 3, "double_root")
+    assert cw.expect is None
+    add(cw)
+
+    # register length above t, degree below L, and Lambda of zero
+    cw = new_codeword(rng, t=2)
+    degrees = [cw.n - 1 - o for o in rng.sample(range(cw.n), 3)]
+    cases.direct(cw, cases.lambda_of(degrees), [1, 2, 3], 3, "length_above_t")
+    add(cw)
+    cw = new_codeword(rng, t=4)
+    degrees = [cw.n - 1 - o for o in rng.sample(range(cw.n), 2)]
+    cases.direct(cw, cases.lambda_of(degrees), [1, 2], 3, "degree_below_length")
+    add(cw)
+    cw = new_codeword(rng, t=4)
+    cases.direct(cw, [0] * (T_MAX + 1), [0] * T_MAX, 0, "lambda_zero")
+    add(cw)
+
+    # t + 1 errors that land within t of another codeword
+    for t in (1, 3, T_MAX):
+        cw = new_codeword(rng, t=t)
+        cases.miscorrection(cw)
+        add(cw)
+
+    # more than t errors, several strengths
+    for _ in range(16):
+        cw = new_codeword(rng)
+        cases.errors(cw, min(cw.t + rng.randint(1, 3), cw.n))
+        add(cw)
+
+    await finish(dut, stream, pick_latency(rng))
+
+
+@cocotb.test()
+async def aborts_and_idles(dut):
+    """Aborted codewords between, and idle rows inside, codewords with results."""
+    rng = random.Random(SEED * 101 + 4)
+    cases = Cases(FIELD, rng)
+    stream = Stream(BEAT_SYMS, rng)
+    for index in range(40):
+        if index % 3 == 1:
+            cw = new_codeword(rng)
+            stream.codeword(cw, rng.choice(["split", "row"]), stop=rng.randrange(1, cw.n),
+                            abort_idle=rng.random() < 0.4, idles=rng.randint(0, 3))
+            continue
+        cw = new_codeword(rng, n=rng.choice([n_min(), rng.randint(n_min(), N_MAX)]))
+        cases.errors(cw, rng.randint(0, cw.t), rng.choice(["random", "start", "end"]))
+        stream.codeword(cw, rng.choice(["split", "row"]), idles=max_idles(cw))
+    await finish(dut, stream, pick_latency(rng))

@@ -1,0 +1,222 @@
+module crs_chien_forney_chk
+  import crs_pkg::*;
+#(
+    parameter  int unsigned BEAT_SYMS = 48,
+    localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1),
+    localparam int unsigned RecMax    = (BEAT_SYMS < 2 * T_MAX) ? BEAT_SYMS : 2 * T_MAX,
+    localparam int unsigned TagBits   = 2,
+    localparam int unsigned Tags      = 1 << TagBits,
+    localparam int unsigned Picks     = 2
+) (
+    input logic clk,
+    // disable iff samples the asynchronous reset by design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic bm_chien_valid_q,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the entry of a result and some descriptor fields are checked
+    input crs_hard_ctx_t bm_chien_ctx_q,
+
+    input logic                   chien_queue_wr_valid_q,
+    input logic      [QIDX_W-1:0] chien_queue_wr_entry_q,
+    input crs_desc_t              chien_queue_wr_desc_q,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic       lookup_sop,
+    input logic       result_push,
+    input logic       result_pop,
+    input logic [3:0] result_count_q,
+    input logic       head_valid,
+    input logic       head_pop,
+
+    input logic valid_s0,
+    input logic sop_s0,
+    input logic eop_s0,
+    input logic abort_s0,
+    input logic active_valid_q,
+
+    input logic              row_live_s4,
+    input logic [SplitW-1:0] row_count_s4,
+    input logic [       6:0] root_count_q,
+    input logic [SplitW-1:0] root_push_count,
+
+    input logic       end_push,
+    input logic       end_pop,
+    input logic [2:0] end_count_q,
+
+    input logic [   Tags-1:0][      T_W:0] landed_q,
+    input logic [  Picks-1:0]              land_valid,
+    input logic [  Picks-1:0][TagBits-1:0] land_tag,
+    input logic                            emit,
+    input logic [TagBits-1:0]              emit_tag
+);
+
+  localparam int unsigned ResultDepth = HARD_LATENCY / CW_MIN_CYCLES + 2;
+  localparam int unsigned RootDepth = 64;
+  localparam int unsigned EndDepth = 4;
+  localparam int unsigned PendingDepth = 16;
+
+  // solver result spacing
+  logic [7:0] since_result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_result_q <= '1;
+    end else if (bm_chien_valid_q) begin
+      since_result_q <= '0;
+    end else if (since_result_q != '1) begin
+      since_result_q <= since_result_q + 8'd1;
+    end
+  end
+
+  result_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bm_chien_valid_q |-> since_result_q >= 8'(CW_MIN_CYCLES - 1));
+
+  // the start row of a result is still in the ring
+  result_start_known :
+  assert property (@(posedge clk) disable iff (!rst_n) bm_chien_valid_q |-> lookup_sop);
+
+  // waiting results
+  result_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_push |-> result_count_q < 4'(ResultDepth));
+
+  result_fifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) result_pop |-> result_count_q != '0);
+
+  // a result is taken before its start row is replayed
+  logic [7:0] head_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_age_q <= '0;
+    end else if (!head_valid || head_pop) begin
+      head_age_q <= '0;
+    end else if (head_age_q != '1) begin
+      head_age_q <= head_age_q + 8'd1;
+    end
+  end
+
+  head_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) head_age_q < 8'(HARD_LATENCY));
+
+  // a codeword with a result ends normally
+  active_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_valid_q && (abort_s0 || sop_s0) |-> eop_s0 && valid_s0);
+
+  // root queue
+  row_roots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_live_s4 |-> row_count_s4 <= SplitW'(RecMax));
+
+  root_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(root_count_q) + 32'(root_push_count) <= RootDepth);
+
+  // ended codewords
+  end_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> end_count_q < 3'(EndDepth));
+
+  end_fifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) end_pop |-> end_count_q != '0);
+
+  // correction slots
+  for (genvar tag = 0; tag < Tags; tag++) begin : g_tag
+    landed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) landed_q[tag] <= (T_W + 1)'(T_MAX));
+  end
+
+  for (genvar slot = 0; slot < Picks; slot++) begin : g_slot
+    tag_free_on_emit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        emit && land_valid[slot] |-> land_tag[slot] != emit_tag);
+  end
+
+  // one write per result, in result order
+  logic [PendingDepth-1:0][QIDX_W-1:0] pending_entry_q;
+  logic [3:0] pending_wr_q;
+  logic [3:0] pending_rd_q;
+  logic [4:0] pending_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_wr_q    <= '0;
+      pending_rd_q    <= '0;
+      pending_count_q <= '0;
+    end else begin
+      pending_wr_q <= pending_wr_q + 4'(bm_chien_valid_q);
+      pending_rd_q <= pending_rd_q + 4'(chien_queue_wr_valid_q);
+      pending_count_q <= pending_count_q + 5'(bm_chien_valid_q) - 5'(chien_queue_wr_valid_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bm_chien_valid_q) begin
+      pending_entry_q[pending_wr_q] <= bm_chien_ctx_q.entry;
+    end
+  end
+
+  pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_count_q < 5'(PendingDepth));
+
+  write_has_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q |-> pending_count_q != '0);
+
+  write_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q |-> chien_queue_wr_entry_q == pending_entry_q[pending_rd_q]);
+
+  // descriptor fields
+  fail_without_corrections :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q && chien_queue_wr_desc_q.fail |-> chien_queue_wr_desc_q.ncorr == '0);
+
+  corrections_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q |-> chien_queue_wr_desc_q.ncorr <= CORR_CNT_W'(T_MAX));
+
+  hard_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q |-> !chien_queue_wr_desc_q.rescued && !chien_queue_wr_desc_q.lowconf);
+
+endmodule
+
+bind crs_chien_forney crs_chien_forney_chk #(
+    .BEAT_SYMS(BEAT_SYMS)
+) u_crs_chien_forney_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .bm_chien_valid_q      (bm_chien_valid_q),
+    .bm_chien_ctx_q        (bm_chien_ctx_q),
+    .chien_queue_wr_valid_q(chien_queue_wr_valid_q),
+    .chien_queue_wr_entry_q(chien_queue_wr_entry_q),
+    .chien_queue_wr_desc_q (chien_queue_wr_desc_q),
+    .lookup_sop            (u_replay.ring_sop_q[bm_chien_ctx_q.start_row[6:0]]),
+    .result_push           (u_start.fifo_push),
+    .result_pop            (u_start.fifo_pop),
+    .result_count_q        (u_start.fifo_count_q),
+    .head_valid            (head_valid),
+    .head_pop              (head_pop),
+    .valid_s0              (valid_s0),
+    .sop_s0                (sop_s0),
+    .eop_s0                (eop_s0),
+    .abort_s0              (abort_s0),
+    .active_valid_q        (active_valid_q),
+    .row_live_s4           (u_compact.live_s4),
+    .row_count_s4          (u_compact.count),
+    .root_count_q          (u_roots.count_q),
+    .root_push_count       (u_roots.push_count),
+    .end_push              (u_desc.end_push),
+    .end_pop               (u_desc.end_pop),
+    .end_count_q           (u_desc.end_count_q),
+    .landed_q              (u_desc.landed_q),
+    .land_valid            (u_desc.in_valid),
+    .land_tag              (u_desc.in_tag),
+    .emit                  (u_desc.emit),
+    .emit_tag              (u_desc.emit_tag)
+);

@@ -1,0 +1,216 @@
+module crs_chien_desc
+  import crs_pkg::*;
+#(
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned BEAT_SYMS = 48,
+    parameter  int unsigned TAG_BITS  = 2,
+    localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1),
+    localparam int unsigned Picks     = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                        in_ctx_wr,
+    input logic         [TAG_BITS-1:0] in_ctx_tag,
+    input crs_profile_t                in_ctx_prof,
+    input logic         [  QIDX_W-1:0] in_ctx_entry,
+    input logic         [     T_W-1:0] in_ctx_deg,
+    input logic                        in_ctx_prefail,
+
+    input logic                in_row_live,
+    input logic                in_row_close_end,
+    input logic                in_row_open,
+    input logic [TAG_BITS-1:0] in_row_close_tag,
+    input logic [  SplitW-1:0] in_row_close_count,
+    input logic [  SplitW-1:0] in_row_open_count,
+
+    input logic [Picks-1:0]               in_valid,
+    input logic [Picks-1:0][TAG_BITS-1:0] in_tag,
+    input logic [Picks-1:0][     N_W-1:0] in_offset,
+    input logic [Picks-1:0][    GF_M-1:0] in_value,
+
+    output logic                   out_valid_q,
+    output logic      [QIDX_W-1:0] out_entry_q,
+    output crs_desc_t              out_desc_q
+);
+
+  localparam int unsigned Tags = 1 << TAG_BITS;
+  localparam int unsigned RootW = T_W + 1;
+  localparam int unsigned EndDepth = 4;
+  localparam int unsigned EndPtrW = $clog2(EndDepth);
+  localparam int unsigned EndCountW = EndPtrW + 1;
+
+  typedef logic [RootW-1:0] root_count_t;
+
+  typedef struct packed {
+    logic [TAG_BITS-1:0] tag;
+    root_count_t         roots;
+  } end_t;
+
+  typedef struct packed {
+    crs_profile_t      prof;
+    logic [QIDX_W-1:0] entry;
+    logic [T_W-1:0]    deg;
+    logic              prefail;
+  } ctx_t;
+
+  // codeword context by tag
+  ctx_t [Tags-1:0] ctx_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (in_ctx_wr && (in_ctx_tag == TAG_BITS'(tag))) begin
+        ctx_q[tag] <= '{
+            prof: in_ctx_prof,
+            entry: in_ctx_entry,
+            deg: in_ctx_deg,
+            prefail: in_ctx_prefail
+        };
+      end
+    end
+  end
+
+  // roots of the open codeword
+  root_count_t open_roots_q;
+  root_count_t close_roots;
+  logic end_push;
+  end_t end_in;
+
+  assign close_roots = open_roots_q + RootW'(in_row_close_count);
+  assign end_push = in_row_live && in_row_close_end;
+  assign end_in = '{tag: in_row_close_tag, roots: close_roots};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_roots_q <= '0;
+    end else if (in_row_live) begin
+      open_roots_q <= in_row_open ? RootW'(in_row_open_count) : close_roots;
+    end
+  end
+
+  // ended codewords, oldest first
+  end_t [EndDepth-1:0] end_q;
+  logic [EndPtrW-1:0] end_wr_ptr_q;
+  logic [EndPtrW-1:0] end_rd_ptr_q;
+  logic [EndCountW-1:0] end_count_q;
+  end_t end_head;
+  logic end_pop;
+
+  assign end_head = end_q[end_rd_ptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_wr_ptr_q <= '0;
+      end_rd_ptr_q <= '0;
+      end_count_q  <= '0;
+    end else begin
+      end_wr_ptr_q <= end_wr_ptr_q + EndPtrW'(end_push);
+      end_rd_ptr_q <= end_rd_ptr_q + EndPtrW'(end_pop);
+      end_count_q  <= end_count_q + EndCountW'(end_push) - EndCountW'(end_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (end_push) begin
+      end_q[end_wr_ptr_q] <= end_in;
+    end
+  end
+
+  // corrections land in offset order, so the slot is the count so far
+  logic [Tags-1:0][RootW-1:0] landed_q;
+  logic [Tags-1:0] zero_q;
+  crs_corr_t [Tags-1:0][T_MAX-1:0] corr_q;
+  logic [Picks-1:0][RootW-1:0] land_slot;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Picks; slot++) begin
+      land_slot[slot] = landed_q[in_tag[slot]];
+      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+        if (in_valid[earlier] && (in_tag[earlier] == in_tag[slot])) begin
+          land_slot[slot] = land_slot[slot] + RootW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < Picks; slot++) begin
+      if (in_valid[slot] && (land_slot[slot] < RootW'(T_MAX))) begin
+        corr_q[in_tag[slot]][land_slot[slot][RootW-2:0]] <= '{
+            offset: in_offset[slot],
+            value: SYM_W_MAX'(in_value[slot])
+        };
+      end
+    end
+  end
+
+  // emission once every root of the oldest ended codeword has landed
+  logic emit;
+  logic [TAG_BITS-1:0] emit_tag;
+  ctx_t emit_ctx;
+  logic emit_fail;
+  crs_desc_t emit_desc;
+
+  assign emit_tag = end_head.tag;
+  assign emit_ctx = ctx_q[emit_tag];
+  assign emit = (end_count_q != '0) && (landed_q[emit_tag] == end_head.roots);
+  assign end_pop = emit;
+  assign emit_fail = emit_ctx.prefail || (end_head.roots != RootW'(emit_ctx.deg)) ||
+      zero_q[emit_tag];
+
+  always_comb begin
+    emit_desc = '0;
+    emit_desc.prof = emit_ctx.prof;
+    emit_desc.fail = emit_fail;
+    if (!emit_fail) begin
+      emit_desc.ncorr = CORR_CNT_W'(end_head.roots);
+      for (int unsigned slot = 0; slot < T_MAX; slot++) begin
+        if (RootW'(slot) < end_head.roots) begin
+          emit_desc.corr[slot] = corr_q[emit_tag][slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q <= '0;
+      zero_q   <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        logic [RootW-1:0] landed;
+        logic zero;
+        landed = landed_q[tag];
+        zero   = zero_q[tag];
+        if (emit && (emit_tag == TAG_BITS'(tag))) begin
+          landed = '0;
+          zero   = 1'b0;
+        end
+        for (int unsigned slot = 0; slot < Picks; slot++) begin
+          if (in_valid[slot] && (in_tag[slot] == TAG_BITS'(tag))) begin
+            landed = landed + RootW'(1);
+            zero   = zero || (in_value[slot] == '0);
+          end
+        end
+        landed_q[tag] <= landed;
+        zero_q[tag]   <= zero;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      out_entry_q <= emit_ctx.entry;
+      out_desc_q  <= emit_desc;
+    end
+  end
+
+endmodule

@@ -1,0 +1,319 @@
+module crs_chien_start
+  import crs_pkg::*;
+  import crs_gf_pkg::*;
+#(
+    parameter int unsigned GF_M    = 10,
+    parameter int unsigned GF_POLY = 32'h409,
+    parameter int unsigned FCR     = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                in_valid,
+    input logic          [  T_MAX:0][GF_M-1:0] in_lambda,
+    input logic          [T_MAX-1:0][GF_M-1:0] in_omega,
+    input logic          [  T_W-1:0]           in_len,
+    input crs_hard_ctx_t                       in_ctx,
+    input logic          [IDX_W-1:0]           in_sop_idx,
+
+    input  logic                                in_pop,
+    output logic                                out_valid_q,
+    output logic          [  T_MAX:0][GF_M-1:0] out_lambda_q,
+    output logic          [T_MAX-1:0][GF_M-1:0] out_omega_q,
+    output crs_hard_ctx_t                       out_ctx_q,
+    output logic          [  T_W-1:0]           out_deg_q,
+    output logic                                out_prefail_q
+);
+
+  localparam int unsigned Depth = HARD_LATENCY / CW_MIN_CYCLES + 2;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned ExpW = N_W + 1;
+  localparam int unsigned ExpLowW = 5;
+  localparam int unsigned ExpHighW = ExpW - ExpLowW;
+  localparam int unsigned Pow2Count = $clog2(T_MAX) + 1;
+  localparam longint Order = longint'(gf_order(GF_M));
+
+  typedef logic [GF_M-1:0] sym_t;
+  typedef sym_t [GF_M-1:0] columns_t;
+  typedef sym_t [(1<<ExpLowW)-1:0] low_table_t;
+  typedef sym_t [(1<<ExpHighW)-1:0] high_table_t;
+
+  typedef struct packed {
+    logic [T_MAX:0][GF_M-1:0]   lambda;
+    logic [T_MAX-1:0][GF_M-1:0] omega;
+    crs_hard_ctx_t              ctx;
+    logic [T_W-1:0]             deg;
+    logic                       prefail;
+  } entry_t;
+
+  function automatic columns_t frobenius_columns(input int unsigned power);
+    columns_t columns;
+    for (int unsigned bit_idx = 0; bit_idx < GF_M; bit_idx++) begin
+      columns[bit_idx] = GF_M'(gf_alpha_pow(longint'(bit_idx) << power, GF_M, GF_POLY));
+    end
+    return columns;
+  endfunction
+
+  function automatic columns_t [Pow2Count-1:0] build_pow2_columns();
+    columns_t [Pow2Count-1:0] columns;
+    for (int unsigned shift = 0; shift < Pow2Count; shift++) begin
+      columns[shift] = frobenius_columns(shift);
+    end
+    return columns;
+  endfunction
+
+  function automatic sym_t apply_columns(input sym_t x, input columns_t columns);
+    sym_t sum;
+    sum = '0;
+    for (int unsigned bit_idx = 0; bit_idx < GF_M; bit_idx++) begin
+      if (x[bit_idx]) sum = sum ^ columns[bit_idx];
+    end
+    return sum;
+  endfunction
+
+  function automatic sym_t mul(input sym_t a, input sym_t b);
+    return GF_M'(gf_mul(a, b, GF_M, GF_POLY));
+  endfunction
+
+  // bit positions of a power, -1 when absent
+  function automatic int first_bit(input int unsigned power);
+    for (int bit_idx = 0; bit_idx < 32; bit_idx++) begin
+      if (power[bit_idx]) return bit_idx;
+    end
+    return -1;
+  endfunction
+
+  function automatic int second_bit(input int unsigned power);
+    return first_bit(power & (power - 1));
+  endfunction
+
+  function automatic int unsigned rest_bits(input int unsigned power);
+    int unsigned low_two;
+    low_two = power & (power - 1);
+    low_two = low_two & (low_two - 1);
+    return low_two;
+  endfunction
+
+  // alpha^(-scale * index)
+  function automatic low_table_t build_low_table(input longint scale);
+    low_table_t table_value;
+    for (int unsigned index = 0; index < (1 << ExpLowW); index++) begin
+      table_value[index] = GF_M'(gf_alpha_pow(-scale * longint'(index), GF_M, GF_POLY));
+    end
+    return table_value;
+  endfunction
+
+  function automatic high_table_t build_high_table(input longint scale);
+    high_table_t table_value;
+    for (int unsigned index = 0; index < (1 << ExpHighW); index++) begin
+      table_value[index] =
+          GF_M'(gf_alpha_pow(-scale * longint'(index) * (1 << ExpLowW), GF_M, GF_POLY));
+    end
+    return table_value;
+  endfunction
+
+  localparam longint FcrMod = longint'(FCR) % Order;
+  localparam low_table_t BetaLow = build_low_table(1);
+  localparam high_table_t BetaHigh = build_high_table(1);
+  localparam low_table_t GammaLow = build_low_table(FcrMod);
+  localparam high_table_t GammaHigh = build_high_table(FcrMod);
+  localparam columns_t [Pow2Count-1:0] Pow2Columns = build_pow2_columns();
+
+  // stage valids
+  logic                   valid_s1;
+  logic                   valid_s2;
+  logic                   valid_s3;
+  logic                   valid_s4;
+  logic                   valid_s5;
+  logic                   valid_s6;
+
+  // the result is held through the computation, as results come CW_MIN_CYCLES apart
+  entry_t                 entry_s1;
+  logic   [    IDX_W-1:0] sop_idx_s1;
+
+  logic   [     ExpW-1:0] exponent_s1;
+  sym_t                   beta_low_s2;
+  sym_t                   beta_high_s2;
+  sym_t                   gamma_low_s2;
+  sym_t                   gamma_high_s2;
+  sym_t                   beta_s3;
+  sym_t                   gamma_s3;
+  sym_t   [    T_MAX-1:0] omega_s4;
+  sym_t   [Pow2Count-1:0] pow2_s4;
+  sym_t   [      T_MAX:1] pow_s5;
+  sym_t   [      T_MAX:1] pow_s6;
+  entry_t                 start_entry;
+
+  logic   [      T_W-1:0] in_deg;
+  logic                   in_lambda_zero;
+
+  // degree of lambda
+  always_comb begin
+    in_deg = '0;
+    in_lambda_zero = 1'b1;
+    for (int unsigned term = 0; term <= T_MAX; term++) begin
+      if (in_lambda[term] != '0) begin
+        in_deg = T_W'(term);
+        in_lambda_zero = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s1 <= in_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  // capture and failure screen
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      entry_s1.lambda <= in_lambda;
+      entry_s1.omega <= in_omega;
+      entry_s1.ctx <= in_ctx;
+      entry_s1.deg <= in_deg;
+      entry_s1.prefail <= (in_len > in_ctx.prof.t) || in_lambda_zero || (in_deg != in_len);
+      sop_idx_s1 <= in_sop_idx;
+    end
+  end
+
+  // lane 0 of the start row sits at offset -sop_idx, so its X^-1 is alpha^(1 - n - sop_idx)
+  assign exponent_s1 = ExpW'(entry_s1.ctx.prof.n) + ExpW'(sop_idx_s1) - ExpW'(1);
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      beta_low_s2   <= BetaLow[exponent_s1[ExpLowW-1:0]];
+      beta_high_s2  <= BetaHigh[exponent_s1[ExpW-1:ExpLowW]];
+      gamma_low_s2  <= GammaLow[exponent_s1[ExpLowW-1:0]];
+      gamma_high_s2 <= GammaHigh[exponent_s1[ExpW-1:ExpLowW]];
+    end
+  end
+
+  // beta, and gamma = beta^FCR
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      beta_s3  <= mul(beta_low_s2, beta_high_s2);
+      gamma_s3 <= mul(gamma_low_s2, gamma_high_s2);
+    end
+  end
+
+  // powers of two of beta, and omega scaled by gamma
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      for (int unsigned shift = 0; shift < Pow2Count; shift++) begin
+        pow2_s4[shift] <= apply_columns(beta_s3, Pow2Columns[shift]);
+      end
+      for (int unsigned term = 0; term < T_MAX; term++) begin
+        omega_s4[term] <= mul(entry_s1.omega[term], gamma_s3);
+      end
+    end
+  end
+
+  // beta^k from the two lowest powers of two of k, then from the rest of k
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      for (int unsigned power = 1; power <= T_MAX; power++) begin
+        if (second_bit(power) < 0) begin
+          pow_s5[power] <= pow2_s4[first_bit(power)];
+        end else begin
+          pow_s5[power] <= mul(pow2_s4[first_bit(power)], pow2_s4[second_bit(power)]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      for (int unsigned power = 1; power <= T_MAX; power++) begin
+        if (rest_bits(power) == 0) begin
+          pow_s6[power] <= pow_s5[power];
+        end else begin
+          pow_s6[power] <= mul(pow_s5[power], pow_s5[rest_bits(power)]);
+        end
+      end
+    end
+  end
+
+  // starting values lambda_k beta^k and omega_k beta^(k + FCR)
+  always_comb begin
+    start_entry = entry_s1;
+    for (int unsigned term = 1; term <= T_MAX; term++) begin
+      start_entry.lambda[term] = mul(entry_s1.lambda[term], pow_s6[term]);
+    end
+    start_entry.omega[0] = omega_s4[0];
+    for (int unsigned term = 1; term < T_MAX; term++) begin
+      start_entry.omega[term] = mul(omega_s4[term], pow_s6[term]);
+    end
+  end
+
+  // waiting results
+  entry_t [Depth-1:0] fifo_entry_q;
+  logic [PtrW-1:0] fifo_wr_ptr_q;
+  logic [PtrW-1:0] fifo_rd_ptr_q;
+  logic [CountW-1:0] fifo_count_q;
+  logic fifo_push;
+  logic fifo_pop;
+  entry_t head_entry_q;
+
+  assign fifo_push = valid_s6;
+  assign fifo_pop  = (fifo_count_q != '0) && (!out_valid_q || in_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_wr_ptr_q <= '0;
+      fifo_rd_ptr_q <= '0;
+      fifo_count_q  <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_wr_ptr_q <= (fifo_wr_ptr_q == PtrW'(Depth - 1)) ? '0 : fifo_wr_ptr_q + PtrW'(1);
+      end
+      if (fifo_pop) begin
+        fifo_rd_ptr_q <= (fifo_rd_ptr_q == PtrW'(Depth - 1)) ? '0 : fifo_rd_ptr_q + PtrW'(1);
+      end
+      fifo_count_q <= fifo_count_q + CountW'(fifo_push) - CountW'(fifo_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_push) begin
+      fifo_entry_q[fifo_wr_ptr_q] <= start_entry;
+    end
+  end
+
+  // head register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (fifo_pop) begin
+      out_valid_q <= 1'b1;
+    end else if (in_pop) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      head_entry_q <= fifo_entry_q[fifo_rd_ptr_q];
+    end
+  end
+
+  assign out_lambda_q  = head_entry_q.lambda;
+  assign out_omega_q   = head_entry_q.omega;
+  assign out_ctx_q     = head_entry_q.ctx;
+  assign out_deg_q     = head_entry_q.deg;
+  assign out_prefail_q = head_entry_q.prefail;
+
+endmodule
