@@ -4,3 +4,5 @@ rtl/chk/crs_delay_buffer_chk.sv
 rtl/chk/crs_soft_queue_chk.sv
 rtl/chk/crs_rx_out_chk.sv
 rtl/chk/crs_chien_forney_chk.sv
+rtl/chk/crs_syndrome_chk.sv
+rtl/chk/crs_bm_chk.sv

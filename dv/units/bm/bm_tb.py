@@ -1,0 +1,220 @@
+import json
+import os
+import random
+
+import cocotb
+import galois
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+CFG = json.loads(os.environ["CRS_BM_CFG"])
+M = CFG["GF_M"]
+PAR = CFG["PAR"]
+FCR = CFG["FCR"]
+ITER = CFG["ITER_PER_STAGE"]
+CTX_W = CFG["CTX_W"]
+SEED = CFG["SEED"]
+
+T_MAX = 16
+T_W = 5
+BM_LATENCY_MAX = 44
+N_FULL = (1 << M) - 1
+GF = galois.GF(1 << M, irreducible_poly=CFG["GF_POLY"])
+ALPHA = GF(2)
+MASK = (1 << M) - 1
+
+
+def berlekamp_massey(syn):
+    """Massey's algorithm with field inverses: connection polynomial (C_0 = 1) and length."""
+    conn = [GF(1)]
+    prev = [GF(1)]
+    length = 0
+    shift = 1
+    scale = GF(1)
+    for r in range(len(syn)):
+        disc = syn[r]
+        for i in range(1, min(length, len(conn) - 1) + 1):
+            disc = disc + conn[i] * syn[r - i]
+        if disc == 0:
+            shift += 1
+            continue
+        factor = disc / scale
+        update = list(conn) + [GF(0)] * max(0, len(prev) + shift - len(conn))
+        for i, coef in enumerate(prev):
+            update[i + shift] = update[i + shift] - factor * coef
+        if 2 * length <= r:
+            prev, conn = conn, update
+            length = r + 1 - length
+            scale = disc
+            shift = 1
+        else:
+            conn = update
+            shift += 1
+    while len(conn) > 1 and conn[-1] == 0:
+        conn.pop()
+    return conn, length
+
+
+def error_syndromes(rng, errors):
+    """S_i for i < PAR of a random pattern of `errors` symbol errors in a random shortened code."""
+    n = rng.randint(2 * T_MAX + 1, N_FULL)
+    syn = GF.Zeros(PAR)
+    powers = np.arange(FCR, FCR + PAR)
+    for position in rng.sample(range(n), errors):
+        value = GF(rng.randrange(1, 1 << M))
+        syn = syn + value * (ALPHA ** (n - 1 - position)) ** powers
+    return list(syn)
+
+
+def expected(syn, t):
+    conn, length = berlekamp_massey(syn[:2 * t])
+    lam = [int(c) for c in conn]
+    product = (galois.Poly(conn[::-1], field=GF) * galois.Poly(syn[:2 * t][::-1], field=GF))
+    coeffs = [int(c) for c in product.coeffs[::-1]]
+    omega = [coeffs[i] if i < min(2 * t, len(coeffs)) else 0 for i in range(T_MAX)]
+    return lam, length, omega
+
+
+class Case:
+    def __init__(self, rng, syn, t, label):
+        self.syn = syn
+        self.t = t
+        self.label = label
+        self.ctx = rng.randrange(1 << CTX_W)
+        self.lam, self.length, self.omega = expected(syn, t)
+
+    def word(self):
+        return sum(int(s) << (i * M) for i, s in enumerate(self.syn))
+
+
+def build_cases(rng):
+    cases = []
+    for t in (1, 2, 8, 15, 16):
+        for errors in range(t + 3):
+            for _ in range(2):
+                cases.append(Case(rng, error_syndromes(rng, errors), t, f"t={t} errors={errors}"))
+        cases.append(Case(rng, [GF(rng.randrange(1 << M)) for _ in range(PAR)], t, f"t={t} random"))
+        top = [GF(0)] * PAR
+        top[2 * t - 1] = GF(rng.randrange(1, 1 << M))
+        cases.append(Case(rng, top, t, f"t={t} length 2t"))
+        cases.append(Case(rng, [GF(0)] * PAR, t, f"t={t} zero"))
+    for _ in range(3):
+        lone = [GF(0)] * PAR
+        lone[0] = GF(rng.randrange(1, 1 << M))
+        for i in range(2, PAR):
+            lone[i] = GF(rng.randrange(1 << M))
+        cases.append(Case(rng, lone, 1, "t=1 a,0"))
+    rng.shuffle(cases)
+    return cases
+
+
+def normalize(values, scale):
+    inverse = GF(scale) ** -1
+    return [int(GF(v) * inverse) for v in values]
+
+
+def unpack(word, count):
+    return [(word >> (i * M)) & MASK for i in range(count)]
+
+
+def check(case, lam_word, omega_word, length, ctx):
+    """Return a list of problems with one result."""
+    problems = []
+    lam = unpack(lam_word, T_MAX + 1)
+    omega = unpack(omega_word, T_MAX)
+    if length != min(case.length, (1 << T_W) - 1):
+        problems.append(f"len {length}, expected {case.length}")
+    if ctx != case.ctx:
+        problems.append("ctx")
+    if lam[0] == 0:
+        return problems + ["Lambda_0 is zero"]
+    lam_norm = normalize(lam, lam[0])
+    omega_norm = normalize(omega, lam[0])
+    if len(case.lam) <= T_MAX + 1:
+        want = case.lam + [0] * (T_MAX + 1 - len(case.lam))
+        if lam_norm != want:
+            problems.append(f"Lambda {lam_norm}, expected {want}")
+        if omega_norm != case.omega:
+            problems.append(f"Omega {omega_norm}, expected {case.omega}")
+    # Omega must match the returned Lambda in every case
+    product = galois.Poly(GF(lam[::-1]), field=GF) * galois.Poly(case.syn[:2 * case.t][::-1], field=GF)
+    coeffs = [int(c) for c in product.coeffs[::-1]]
+    own = [coeffs[i] if i < min(2 * case.t, len(coeffs)) else 0 for i in range(T_MAX)]
+    if omega != own:
+        problems.append("Omega differs from S * Lambda of the returned Lambda")
+    return problems
+
+
+async def run_cases(dut, cases, gaps):
+    """Feed the cases with the given input spacing, check every result and a fixed latency."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.in_valid.value = 0
+    dut.in_syn.value = 0
+    dut.in_t.value = 0
+    dut.in_ctx.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    schedule = {}
+    cycle = 2
+    for case, gap in zip(cases, gaps):
+        schedule[cycle] = case
+        cycle += gap
+    last = cycle + BM_LATENCY_MAX + 4
+
+    sent = []
+    latencies = set()
+    failures = []
+    received = 0
+    for cycle in range(last):
+        await FallingEdge(dut.clk)
+        if int(dut.out_valid_q.value):
+            if not sent:
+                failures.append(f"cycle {cycle}: result without input")
+            else:
+                start, case = sent.pop(0)
+                latencies.add(cycle - start)
+                problems = check(case, int(dut.out_lambda_q.value), int(dut.out_omega_q.value),
+                                 int(dut.out_len_q.value), int(dut.out_ctx_q.value))
+                received += 1
+                if problems:
+                    failures.append(f"{case.label}: " + "; ".join(problems))
+        case = schedule.get(cycle)
+        dut.in_valid.value = int(case is not None)
+        if case is not None:
+            dut.in_syn.value = case.word()
+            dut.in_t.value = case.t
+            dut.in_ctx.value = case.ctx
+            sent.append((cycle, case))
+        else:
+            dut.in_syn.value = random.getrandbits(PAR * M)
+            dut.in_t.value = random.randrange(1 << T_W)
+    for line in failures[:8]:
+        dut._log.error(line)
+    assert not failures, f"{len(failures)} failing results"
+    assert not sent, f"{len(sent)} results missing"
+    assert len(latencies) == 1, f"latency varies: {sorted(latencies)}"
+    latency = latencies.pop()
+    dut._log.info(f"{received} results checked, latency {latency} cycles")
+    assert latency <= BM_LATENCY_MAX
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Error patterns of 0 to t+2 errors, one codeword every ITER_PER_STAGE cycles."""
+    rng = random.Random(SEED)
+    random.seed(SEED)
+    cases = build_cases(rng)
+    await run_cases(dut, cases, [ITER] * len(cases))
+
+
+@cocotb.test()
+async def random_spacing(dut):
+    """The same mix with random gaps at or above ITER_PER_STAGE."""
+    rng = random.Random(SEED + 1)
+    random.seed(SEED + 1)
+    cases = build_cases(rng)
+    await run_cases(dut, cases, [ITER + rng.choice([0, 0, 1, 2, 7, 30]) for _ in cases])

@@ -1,0 +1,5 @@
+from syndrome_cfg import run_syndrome
+
+
+def test_syndrome_large():
+    run_syndrome("large")
