@@ -1,0 +1,267 @@
+module crs_encoder_chk
+  import crs_pkg::*;
+#(
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned BEAT_SYMS = 48,
+    parameter  int unsigned N_MAX     = 1023,
+    parameter  int unsigned LANES     = 4,
+    parameter  int unsigned SETS      = 3,
+    localparam int unsigned SymsW     = BEAT_SYMS * GF_M,
+    localparam int unsigned InCntW    = 2,
+    localparam int unsigned OffW      = $clog2(BEAT_SYMS),
+    localparam int unsigned SkidCntW  = 2,
+    localparam int unsigned SlotW     = $clog2(BEAT_SYMS + 1)
+) (
+    input logic clk,
+    // disable iff samples the asynchronous reset by design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic             s_axis_tx_tvalid,
+    input logic             s_axis_tx_tready,
+    input logic [SymsW-1:0] s_axis_tx_tdata,
+
+    input logic                      m_axis_tx_tvalid,
+    input logic                      m_axis_tx_tready,
+    input logic          [SymsW-1:0] m_axis_tx_tdata,
+    input crs_tx_tuser_t             m_axis_tx_tuser,
+
+    input logic         prof_ready_q,
+    // verilator lint_off UNUSEDSIGNAL
+    // only n, k and t matter on the transmit side
+    input crs_profile_t prof_cur_q,
+    input crs_profile_t prof_next,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic         acc_start,
+    input logic         acc_start_wait_q,
+    input logic         frame_enc_start_d,
+
+    input logic [InCntW-1:0] in_cnt_q,
+    input logic [  OffW-1:0] in_off_q,
+    input logic              in_push,
+    input logic              in_pop,
+
+    input logic          insert_frame_hold_q,
+    input logic          frame_insert_valid_q,
+    // verilator lint_off UNUSEDSIGNAL
+    // tags are checked on the output by the testbench
+    input crs_tx_tuser_t frame_insert_user_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          frame_insert_par_last_q,
+
+    input logic             syn_solve_valid_q,
+    input logic             om_active_q,
+    input logic             om_handoff,
+    input logic [LANES-1:0] solve_insert_wr_valid_q,
+    input logic             solve_insert_done_q,
+
+    input logic                set_pop,
+    input logic                ins_valid,
+    input logic [   SlotW-1:0] ins_par_lo,
+    input logic [   SlotW-1:0] ins_par_hi,
+    input logic [SkidCntW-1:0] skid_cnt_q,
+    input logic                skid_push,
+    input logic                skid_pop
+);
+
+  localparam int unsigned LeftW = N_W + 1;
+  localparam int unsigned LiveW = $clog2(SETS + 1);
+
+  logic adv;
+
+  assign adv = !insert_frame_hold_q;
+
+  function automatic logic profile_ok(input logic [N_W-1:0] n, input logic [N_W-1:0] k,
+                                      input logic [T_W-1:0] t);
+    // the upper bound on n is constant on builds with N_MAX = 2^10 - 1
+    // verilator lint_off CMPCONST
+    return (t >= T_W'(1)) && (t <= T_W'(T_MAX)) && (n - k == N_W'(2 * t))
+        && (n >= N_W'(CW_MIN_CYCLES * BEAT_SYMS)) && (n <= N_W'(N_MAX));
+    // verilator lint_on CMPCONST
+  endfunction
+
+  // transmit handshakes
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tx_tvalid && !s_axis_tx_tready |=> s_axis_tx_tvalid && $stable(
+      s_axis_tx_tdata
+  ));
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tx_tvalid && !m_axis_tx_tready |=>
+    m_axis_tx_tvalid && $stable(
+      m_axis_tx_tdata
+  ) && $stable(
+      m_axis_tx_tuser
+  ));
+
+  a_out_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tx_tvalid |->
+    (m_axis_tx_tuser.sop ? (m_axis_tx_tuser.sop_idx < IDX_W'(BEAT_SYMS))
+                         : (m_axis_tx_tuser.sop_idx == '0) && (m_axis_tx_tuser.tag == '0)));
+
+  a_ready_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !prof_ready_q |-> !s_axis_tx_tready);
+
+  // profiles
+  a_profile_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) prof_ready_q |-> profile_ok(
+      prof_cur_q.n, prof_cur_q.k, prof_cur_q.t
+  ));
+
+  a_profile_adopted :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> profile_ok(
+      prof_next.n, prof_next.k, prof_next.t
+  ));
+
+  a_one_start_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> !acc_start_wait_q);
+
+  a_start_was_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_enc_start_d |-> acc_start_wait_q);
+
+  // input queue
+  a_in_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_push |-> (in_cnt_q < InCntW'(3)) || in_pop);
+
+  a_in_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) in_pop |-> in_cnt_q != '0);
+
+  a_in_empty_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_cnt_q == '0) |-> (in_off_q == '0));
+
+  // codeword boundaries of the framed beats
+  logic             start_n_valid_q;
+  logic [  N_W-1:0] start_n_q;
+  logic             cw_open_q;
+  logic [LeftW-1:0] cw_left_q;
+  logic             beat;
+
+  assign beat = frame_insert_valid_q && adv;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_n_valid_q <= 1'b0;
+      start_n_q       <= '0;
+    end else if (frame_enc_start_d) begin
+      start_n_valid_q <= 1'b1;
+      start_n_q       <= prof_cur_q.n;
+    end else if (beat && frame_insert_user_q.sop) begin
+      start_n_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_open_q <= 1'b0;
+      cw_left_q <= '0;
+    end else if (beat) begin
+      if (frame_insert_user_q.sop) begin
+        cw_open_q <= 1'b1;
+        cw_left_q <= LeftW'(start_n_q) - LeftW'(BEAT_SYMS) + LeftW'(frame_insert_user_q.sop_idx);
+      end else begin
+        cw_open_q <= cw_left_q > LeftW'(BEAT_SYMS);
+        cw_left_q <= cw_left_q - LeftW'(BEAT_SYMS);
+      end
+    end
+  end
+
+  a_sop_has_profile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat && frame_insert_user_q.sop |-> start_n_valid_q);
+
+  a_first_at_slot0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat && !cw_open_q |-> frame_insert_user_q.sop && (frame_insert_user_q.sop_idx == '0));
+
+  a_no_sop_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat && cw_open_q && (cw_left_q >= LeftW'(BEAT_SYMS)) |-> !frame_insert_user_q.sop);
+
+  a_sop_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat && cw_open_q && (cw_left_q < LeftW'(BEAT_SYMS)) |->
+    frame_insert_user_q.sop && (LeftW'(frame_insert_user_q.sop_idx) == cw_left_q));
+
+  a_end_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat |-> frame_insert_par_last_q == (cw_open_q && (cw_left_q <= LeftW'(BEAT_SYMS))));
+
+  // solver takes one codeword at a time
+  a_solve_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    syn_solve_valid_q |-> !om_active_q || om_handoff);
+
+  // parity sets are written before use and never overwritten
+  logic [LiveW-1:0] live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= '0;
+    else live_q <= live_q + LiveW'(solve_insert_done_q) - LiveW'(set_pop);
+  end
+
+  a_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|solve_insert_wr_valid_q) |-> live_q < LiveW'(SETS));
+
+  a_parity_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adv && ins_valid && (ins_par_hi != ins_par_lo) |-> live_q != '0);
+
+  // output skid
+  a_skid_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skid_push |-> (skid_cnt_q < SkidCntW'(2)) || skid_pop);
+
+  a_skid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_cnt_q <= SkidCntW'(2));
+
+endmodule
+
+bind crs_encoder crs_encoder_chk #(
+    .GF_M     (GF_M),
+    .BEAT_SYMS(BEAT_SYMS),
+    .N_MAX    (N_MAX),
+    .LANES    (Lanes),
+    .SETS     (ParSets)
+) u_crs_encoder_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .s_axis_tx_tvalid       (s_axis_tx_tvalid),
+    .s_axis_tx_tready       (s_axis_tx_tready),
+    .s_axis_tx_tdata        (s_axis_tx_tdata),
+    .m_axis_tx_tvalid       (m_axis_tx_tvalid),
+    .m_axis_tx_tready       (m_axis_tx_tready),
+    .m_axis_tx_tdata        (m_axis_tx_tdata),
+    .m_axis_tx_tuser        (m_axis_tx_tuser),
+    .prof_ready_q           (prof_ready_q),
+    .prof_cur_q             (prof_cur_q),
+    .prof_next              (prof_next),
+    .acc_start              (acc_start),
+    .acc_start_wait_q       (acc_start_wait_q),
+    .frame_enc_start_d      (frame_enc_start_d),
+    .in_cnt_q               (u_frame.in_cnt_q),
+    .in_off_q               (u_frame.in_off_q),
+    .in_push                (u_frame.in_push),
+    .in_pop                 (u_frame.in_pop),
+    .insert_frame_hold_q    (insert_frame_hold_q),
+    .frame_insert_valid_q   (frame_insert_valid_q),
+    .frame_insert_user_q    (frame_insert_user_q),
+    .frame_insert_par_last_q(frame_insert_par_last_q),
+    .syn_solve_valid_q      (syn_solve_valid_q),
+    .om_active_q            (u_solve.om_active_q),
+    .om_handoff             (u_solve.om_handoff),
+    .solve_insert_wr_valid_q(solve_insert_wr_valid_q),
+    .solve_insert_done_q    (solve_insert_done_q),
+    .set_pop                (u_insert.set_pop),
+    .ins_valid              (u_insert.ins_valid),
+    .ins_par_lo             (u_insert.dl_rd_word.par_lo),
+    .ins_par_hi             (u_insert.dl_rd_word.par_hi),
+    .skid_cnt_q             (u_insert.skid_cnt_q),
+    .skid_push              (u_insert.skid_push),
+    .skid_pop               (u_insert.skid_pop)
+);

@@ -1,0 +1,218 @@
+module crs_enc_insert
+  import crs_pkg::*;
+#(
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned BEAT_SYMS = 48,
+    parameter  int unsigned DELAY     = 28,
+    parameter  int unsigned LANES     = 4,
+    parameter  int unsigned SETS      = 3,
+    localparam int unsigned SymsW     = BEAT_SYMS * GF_M,
+    localparam int unsigned SlotW     = $clog2(BEAT_SYMS + 1),
+    localparam int unsigned DegW      = $clog2(PAR_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      frame_insert_valid_q,
+    input logic          [SymsW-1:0] frame_insert_data_q,
+    input crs_tx_tuser_t             frame_insert_user_q,
+    input logic          [SlotW-1:0] frame_insert_par_lo_q,
+    input logic          [SlotW-1:0] frame_insert_par_hi_q,
+    input logic          [ DegW-1:0] frame_insert_par_top_q,
+    input logic                      frame_insert_par_last_q,
+
+    output logic insert_frame_hold_q,
+
+    input logic [LANES-1:0]           solve_insert_wr_valid_q,
+    input logic [LANES-1:0][DegW-1:0] solve_insert_wr_deg_q,
+    input logic [LANES-1:0][GF_M-1:0] solve_insert_wr_sym_q,
+    input logic                       solve_insert_done_q,
+
+    output logic                      m_axis_tx_tvalid,
+    input  logic                      m_axis_tx_tready,
+    output logic          [SymsW-1:0] m_axis_tx_tdata,
+    output crs_tx_tuser_t             m_axis_tx_tuser
+);
+
+  localparam int unsigned DelayDepth = 2 ** $clog2(DELAY + 1);
+  localparam int unsigned AddrW = $clog2(DelayDepth);
+  localparam int unsigned FillW = $clog2(DELAY + 1);
+  localparam int unsigned SetW = $clog2(SETS);
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCntW = $clog2(SkidDepth + 1);
+
+  typedef logic [BEAT_SYMS-1:0][GF_M-1:0] beat_t;
+  typedef logic [PAR_MAX-1:0][GF_M-1:0] par_set_t;
+
+  typedef struct packed {
+    logic             valid;
+    crs_tx_tuser_t    user;
+    logic [SlotW-1:0] par_lo;
+    logic [SlotW-1:0] par_hi;
+    logic [DegW-1:0]  par_top;
+    logic             par_last;
+    beat_t            data;
+  } delay_word_t;
+
+  logic adv;
+
+  assign adv = !insert_frame_hold_q;
+
+  // framed-beat delay line, bubbles included
+  logic        [AddrW-1:0] dl_wr_addr_q;
+  logic        [AddrW-1:0] dl_rd_addr;
+  logic        [FillW-1:0] dl_fill_q;
+  logic                    dl_rd_ok_q;
+  delay_word_t             dl_wr_word;
+  delay_word_t             dl_rd_word;
+
+  assign dl_rd_addr = dl_wr_addr_q - AddrW'(DELAY);
+  assign dl_wr_word = '{
+          valid: frame_insert_valid_q,
+          user: frame_insert_user_q,
+          par_lo: frame_insert_par_lo_q,
+          par_hi: frame_insert_par_hi_q,
+          par_top: frame_insert_par_top_q,
+          par_last: frame_insert_par_last_q,
+          data: frame_insert_data_q
+      };
+
+  crs_ram_tp #(
+      .WIDTH($bits(delay_word_t)),
+      .DEPTH(DelayDepth)
+  ) u_delay_ram (
+      .clk    (clk),
+      .wr_en  (adv),
+      .wr_addr(dl_wr_addr_q),
+      .wr_data(dl_wr_word),
+      .rd_en  (adv),
+      .rd_addr(dl_rd_addr),
+      .rd_data(dl_rd_word)
+  );
+
+  // words read before the line first fills are stale
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_wr_addr_q <= '0;
+      dl_fill_q    <= '0;
+      dl_rd_ok_q   <= 1'b0;
+    end else if (adv) begin
+      dl_wr_addr_q <= dl_wr_addr_q + 1'b1;
+      dl_rd_ok_q   <= dl_fill_q == FillW'(DELAY);
+      if (dl_fill_q != FillW'(DELAY)) dl_fill_q <= dl_fill_q + 1'b1;
+    end
+  end
+
+  // parity sets in codeword order
+  par_set_t [SETS-1:0] set_sym_q;
+  logic     [SetW-1:0] set_wr_q;
+  logic     [SetW-1:0] set_rd_q;
+  logic                set_pop;
+
+  function automatic logic [SetW-1:0] set_next(input logic [SetW-1:0] ptr);
+    return (ptr == SetW'(SETS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  for (genvar e = 0; e < SETS; e++) begin : g_set
+    // lane l solves the degrees l, l + LANES, l + 2 LANES and so on
+    for (genvar d = 0; d < PAR_MAX; d++) begin : g_sym
+      localparam int unsigned Lane = d % LANES;
+
+      logic wr_en;
+
+      assign wr_en = solve_insert_wr_valid_q[Lane] && (solve_insert_wr_deg_q[Lane] == DegW'(d))
+          && (set_wr_q == SetW'(e));
+
+      always_ff @(posedge clk) begin
+        if (wr_en) set_sym_q[e][d] <= solve_insert_wr_sym_q[Lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_wr_q <= '0;
+      set_rd_q <= '0;
+    end else begin
+      if (solve_insert_done_q) set_wr_q <= set_next(set_wr_q);
+      if (set_pop) set_rd_q <= set_next(set_rd_q);
+    end
+  end
+
+  // parity into its slots
+  logic          ins_valid;
+  par_set_t      ins_set;
+  beat_t         ins_data;
+  crs_tx_tuser_t ins_user;
+
+  assign ins_valid = dl_rd_ok_q && dl_rd_word.valid;
+  assign ins_set   = set_sym_q[set_rd_q];
+  assign ins_user  = dl_rd_word.user;
+  assign set_pop   = adv && ins_valid && dl_rd_word.par_last;
+
+  always_comb begin
+    for (int unsigned j = 0; j < BEAT_SYMS; j++) begin
+      logic [DegW-1:0] deg;
+      deg = dl_rd_word.par_top - DegW'(j);
+      if ((SlotW'(j) >= dl_rd_word.par_lo) && (SlotW'(j) < dl_rd_word.par_hi)) begin
+        ins_data[j] = ins_set[deg];
+      end else begin
+        ins_data[j] = dl_rd_word.data[j];
+      end
+    end
+  end
+
+  // output skid, entry 0 is on the bus
+  beat_t         [SkidDepth-1:0] skid_data_q;
+  crs_tx_tuser_t [SkidDepth-1:0] skid_user_q;
+  logic          [ SkidCntW-1:0] skid_cnt_q;
+  logic          [ SkidCntW-1:0] skid_cnt_next;
+  logic                          skid_push;
+  logic                          skid_pop;
+  logic          [ SkidCntW-1:0] skid_wr_slot;
+
+  assign skid_push = adv && ins_valid;
+  assign skid_pop = m_axis_tx_tvalid && m_axis_tx_tready;
+  assign skid_wr_slot = skid_pop ? skid_cnt_q - 1'b1 : skid_cnt_q;
+  assign skid_cnt_next = skid_cnt_q + SkidCntW'(skid_push) - SkidCntW'(skid_pop);
+
+  for (genvar e = 0; e < SkidDepth; e++) begin : g_skid
+    logic load_beat;
+
+    assign load_beat = skid_push && (skid_wr_slot == SkidCntW'(e));
+
+    if (e + 1 < SkidDepth) begin : g_shift
+      always_ff @(posedge clk) begin
+        if (load_beat) begin
+          skid_data_q[e] <= ins_data;
+          skid_user_q[e] <= ins_user;
+        end else if (skid_pop) begin
+          skid_data_q[e] <= skid_data_q[e+1];
+          skid_user_q[e] <= skid_user_q[e+1];
+        end
+      end
+    end else begin : g_last
+      always_ff @(posedge clk) begin
+        if (load_beat) begin
+          skid_data_q[e] <= ins_data;
+          skid_user_q[e] <= ins_user;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_cnt_q          <= '0;
+      insert_frame_hold_q <= 1'b0;
+    end else begin
+      skid_cnt_q          <= skid_cnt_next;
+      insert_frame_hold_q <= skid_cnt_next == SkidCntW'(SkidDepth);
+    end
+  end
+
+  assign m_axis_tx_tvalid = skid_cnt_q != '0;
+  assign m_axis_tx_tdata  = skid_data_q[0];
+  assign m_axis_tx_tuser  = skid_user_q[0];
+
+endmodule
