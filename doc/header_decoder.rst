@@ -608,6 +608,126 @@ over the 16 sequences is 1 in 62 misses, 2 in 97, 3 in 68 and 4 or more in 95,
 which the search did not reach within its extensions. The ML word is the sent
 word in 314 of the misses.
 
+Hardware
+--------
+
+``crs_hdr_dec`` implements the search on ``clk``. It takes the header rows from
+the front end, decodes one header at a time and posts the result into the
+header's soft-queue entry as a ``crs_hdr_desc_t`` (the changed-bit mask, the
+flags and ``corr_cnt``), which ``crs_rx_out`` applies at release. The H banks are
+flop arrays in ``crs_hbank``, two instances inside ``crs_regs``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``crs_hdr_dec``
+     - header capture, entry claims, sequencing, deadline and bank-in-use marks
+   * - ``crs_hdr_check``
+     - syndrome of the hard word against the bank's H, split into symbols, bit
+       confidence sum of every symbol
+   * - ``crs_hdr_rank``, ``crs_hdr_rank_lane``
+     - information-block confidence of every permutation and the best Y
+   * - ``crs_hdr_perm``
+     - permuted words into the contexts, one symbol a cycle
+   * - ``crs_hdr_search``, ``crs_hdr_ctx``
+     - 16 Fano contexts, the global extension count and the stop scan
+   * - ``crs_hdr_result``
+     - winner, inverse permutation, mask and ``corr_cnt``
+
+Operation
+~~~~~~~~~
+
+Every header row is captured into a 384-bit buffer of hard bits and bit
+confidences. At the header's end row the decoder claims the header's queue entry.
+When the decoder is idle the header is taken in the next cycle. A header that
+ends while another is being decoded is claimed and never merged, so the queue
+reports a timeout and the header is released as received. An overrun header has
+no entry and is ignored.
+
+The check computes the 24 syndrome bits as parity trees over the masked hard word
+and registers the word as 63 symbols of up to 6 bits. A codeword is posted at
+once with an empty mask.
+
+Ranking runs one lane per squaring count j (one lane in cyclic mode, m_h lanes
+otherwise). A lane holds the squared degree 2^j·e of every received symbol and
+steps the shift i from 0 to n_h − 1 (only i = 0 in squaring mode). For each shift
+it marks the symbols that land in the information block, sums their confidence
+sums in a two-stage adder tree and inserts the total into a sorted list of 16
+entries, where an equal total keeps the older (lower) shift ahead. The best Y
+are then taken one per cycle from the list heads, the lower lane winning on
+equal totals, which is the model's order on the permutation index.
+
+Loading feeds every context one permuted symbol a cycle, the last symbol first.
+Symbol degree d of sequence y takes the received symbol of degree
+2^(−j)·(d − i), a rotation of the m_h-bit degree by m_h − j, and its coordinates
+are rotated by j. Each context shifts the symbol into its own word register and
+the parity symbols also into a 24-bit parity register.
+
+Each context holds its depth, Λ_l, T, the pending branch, the trellis state, the
+branch taken at every depth and a window with the hard bit, confidence, H column
+and taken bit of depths l − 1 and l. Λ_(l−1) is recomputed as Λ_l minus the
+branch metric of depth l − 1, so only Λ_l is stored. The action of the cycle
+chooses the one window refill it needs (depth l + 1 after an extension, l − 2
+after a backward move) through the context's own read port on the word and on
+the bank's H rows, so this read closes the cycle. The leaf metric adds the 24
+parity-bit metrics of the state to Λ_K in the path-update cycle. Requests for
+extensions are granted in sequence order against the global count, and the scan
+of the registered valid and stop bits in rank order gates the next cycle, so the
+contexts act in exactly the cycles of the model.
+
+The result stage picks the first valid sequence, or the best stored metric with
+the lower sequence on equal metrics, builds the mask in permuted order (the
+taken branches for the information bits and the state XOR the parity hard bits
+for the parity bits), maps it back symbol by symbol through the inverse
+permutation and counts the changed bits.
+
+Cycle budget
+~~~~~~~~~~~~
+
+Cycles are counted from the header's end row on the front-end output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - take and check
+     - 2
+   * - ranking
+     - n_h + Y + 6
+   * - loading
+     - n_h + 3
+   * - search
+     - 2 + at most S
+   * - result and queue write
+     - 6
+
+The steps outside the search take 2·n_h + Y + 19 cycles, 161 for RS(63, 59)
+with Y = 16, so a search of the full 760 steps posts its result 921 cycles after
+the end row. The decoder abandons a search that has not ended
+``DEADLINE`` − 8 cycles after the end row, which leaves the header to the queue
+timeout. ``DEADLINE`` is 990: the queue fetches the entry about 1,013 cycles
+after the header's first row, a small-build header may end up to ten rows after
+its first row, and the remaining cycles cover the queue's port arbitration.
+
+Banks
+~~~~~
+
+The register layout and the bank check are given in the interface specification.
+The bank check compares L_y·(8·K + 3) with 3·K·S for a zero-agree table and
+L_y·(4 + λ) with S − 1 otherwise, so P is never divided out. The products that
+depend on the code, the table and S are registered while the bank is invalid,
+and the limit products and their sum are formed in the write cycle. Each valid
+bank presents its rows, its settings and the derived K, parity bits, word bits
+and header length (``crs_hbank_desc_t``) to the decoder and the front end. The
+decoder copies the settings at the take and reads the rows of the bank in use
+throughout the search. The decoder marks the bank in use from the header's end
+row until its result leaves, and the front end marks the banks of its current
+and pending profiles and of headers between framing and its output. These marks
+are datapath state and survive ``presetn``.
+
 Limitations
 -----------
 

@@ -232,7 +232,7 @@ accepted beats carry symbols, and a cycle without a transfer is an idle cycle.
   (see Profiles). It may straddle beats, and a beat can hold the end of one
   codeword and the start of the next.
 * A header codeword must start at symbol 0. Header decoding needs a valid H bank
-  (see Header codes).
+  (see Header codes), and the bank sets the header's length.
 * Symbols outside every codeword pass through unchanged.
 
 The following are framing errors. A codeword closed by a framing error is
@@ -445,9 +445,30 @@ Header codes
 ------------
 
 Header codewords are decoded by the header sequential decoder from the H bank
-that the codeword's profile names. The H banks and the header decoder are not
-part of this release. No bank is ever valid, so a commit that names a bank is
-refused and every header strobe is rejected.
+that the codeword's profile names. A header of the full-length RS(n_h, k_h) code
+over GF(2^m_h) occupies n_h·m_h bits packed into the low bits of consecutive
+symbols, bit b of the header in bit b mod m of symbol ⌊b/m⌋, so it spans
+⌈n_h·m_h/m⌉ symbols (at most one beat on the large build and three on the small
+one). Bits of its last symbol above the header pass through unchanged. The
+algorithm and its results are described in the header decoder document.
+
+The decoder takes one header at a time. Its result is applied to the header's
+bits at release, and the status of the ending header reports it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Status
+   * - the received word is a codeword, or a valid path was found
+     - ``corr_cnt`` = bits changed
+   * - best path without passing the decision rule
+     - ``lowconf``, ``corr_cnt`` = bits changed
+   * - no path reached the parity part
+     - ``uncorr``, released as received
+   * - the decoder was busy with an earlier header, or the search missed its
+       deadline
+     - ``timeout``, released as received
 
 Registers
 ---------
@@ -535,15 +556,78 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x1000 to 0x1FFF
      - H bank 0
      - RW
-     - reserved for the header decoder, PSLVERR in this release
+     - see H bank registers
    * - 0x2000 to 0x2FFF
      - H bank 1
      - RW
-     - reserved for the header decoder, PSLVERR in this release
+     - see H bank registers
 
 Reset values are zero except the shadow profile and both current profiles, which
 reset to the reset profile (hbank none, soft off, eta 0, t = (n − k)/2).
 ``COMMIT`` and ``CNT_CLEAR`` read as zero.
+
+H bank registers
+~~~~~~~~~~~~~~~~
+
+Each bank window holds the systematic parity-check matrix H = [Pᵀ | I] of one
+header code and its search settings. Offsets are from the window base (0x1000
+for bank 0, 0x2000 for bank 1). Addresses of a window not listed below complete
+with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - r·0x40 + w·4 (r < 24, w < 12)
+     - ``H_ROW``
+     - bit j holds column 32·w + j of row r of H. Columns at or above n_h·m_h
+       and rows at or above m_h·(n_h − k_h) are not used.
+   * - 0x800
+     - ``CTRL``
+     - [0] valid
+   * - 0x804
+     - ``CODE``
+     - [3:0] m_h, [15:8] n_h, [23:16] k_h, [25:24] permutation mode (0 cyclic,
+       1 squaring, 2 hybrid), [28] basis (0 normal, 1 polynomial)
+   * - 0x808
+     - ``SEARCH``
+     - [4:0] Y, [14:8] ΔT, [31:16] B (two's complement)
+   * - 0x80C
+     - ``STEPS``
+     - [9:0] step limit S
+   * - 0x810, 0x814
+     - ``METRIC0``, ``METRIC1``
+     - metric table entries 0 to 3 and 4 to 7, entry i in byte i mod 4, each a
+       two's-complement value
+   * - 0x840 + 4·y (y < 16)
+     - ``LIMIT_y``
+     - [12:0] L_y
+
+Unused bits read as zero. A write of one to ``CTRL`` valid runs the bank check
+and completes with PSLVERR, leaving the bank invalid, unless every rule holds:
+
+* m_h is 2 to 6, n_h = 2^m_h − 1, 0 < k_h < n_h, m_h·(n_h − k_h) ≤ 24 and
+  m_h·n_h ≤ 384;
+* the mode is cyclic, squaring or hybrid, and a polynomial basis is used only
+  with the cyclic mode;
+* 1 ≤ Y ≤ 16, and Y is at most the number of permutations of the mode (n_h,
+  m_h or m_h·n_h);
+* ΔT is a power of two from 1 to 64;
+* for every confidence c, agree ≥ disagree and agree ≥ −ΔT, where agree is entry
+  2·c and disagree entry 2·c + 1;
+* 1 ≤ S ≤ 760;
+* 1 ≤ L_y ≤ P for every y below Y, with the extension budget P of the header
+  decoder document, and the sum of L_y over y below Y is at most 4,096.
+
+A bank is in use while the receive side's committed, current or pending profile
+names it, or while a header that names it is being decoded. Every write to a
+bank in use completes with PSLVERR and changes nothing. While a bank is valid,
+writes to its rows and descriptor words complete with PSLVERR, and ``CTRL`` can
+clear valid when the bank is not in use. ``presetn`` clears both valid bits and
+keeps the contents. A header search in flight survives ``presetn`` and keeps its
+bank in use.
 
 Counters are 32 bits and saturate at 2^32 − 1. They count at release, from the
 ``m_axis_rx`` beat that carries the event, and a beat can add to several

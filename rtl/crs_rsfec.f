@@ -5,12 +5,31 @@ rtl/common/crs_gf_mul.sv
 rtl/common/crs_gf_inv.sv
 rtl/common/crs_syndrome.sv
 rtl/ram/crs_ram_sp.sv
+rtl/ram/crs_ram_tp.sv
 rtl/rx/crs_rx_front.sv
 rtl/rx/crs_bm.sv
+rtl/rx/crs_chien_start.sv
+rtl/rx/crs_chien_replay.sv
+rtl/rx/crs_chien_lane.sv
+rtl/rx/crs_chien_roots.sv
+rtl/rx/crs_chien_compact.sv
+rtl/rx/crs_chien_desc.sv
 rtl/rx/crs_chien_forney.sv
 rtl/rx/crs_delay_buffer.sv
 rtl/rx/crs_soft_queue.sv
 rtl/rx/crs_rx_out.sv
+rtl/rx/crs_hdr_check.sv
+rtl/rx/crs_hdr_rank_lane.sv
+rtl/rx/crs_hdr_rank.sv
+rtl/rx/crs_hdr_perm.sv
+rtl/rx/crs_hdr_ctx.sv
+rtl/rx/crs_hdr_search.sv
+rtl/rx/crs_hdr_result.sv
+rtl/rx/crs_hdr_dec.sv
+rtl/tx/crs_enc_frame.sv
+rtl/tx/crs_enc_solve.sv
+rtl/tx/crs_enc_insert.sv
 rtl/tx/crs_encoder.sv
+rtl/regs/crs_hbank.sv
 rtl/regs/crs_regs.sv
 rtl/top/crs_rsfec_top.sv

@@ -6,3 +6,7 @@ rtl/chk/crs_rx_out_chk.sv
 rtl/chk/crs_chien_forney_chk.sv
 rtl/chk/crs_syndrome_chk.sv
 rtl/chk/crs_bm_chk.sv
+rtl/chk/crs_hdr_ctx_chk.sv
+rtl/chk/crs_hdr_dec_chk.sv
+rtl/chk/crs_hbank_chk.sv
+rtl/chk/crs_encoder_chk.sv

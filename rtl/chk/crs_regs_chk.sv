@@ -33,6 +33,16 @@ module crs_regs_chk
     input logic         [        3:0]              irq_enable_q
 );
 
+  // the edge copy of the reset comes out of the synchronizer one clock after
+  // time zero, so its checks wait until it has been seen asserted
+  // verilator lint_off PROCASSINIT
+  logic edge_reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_edge_n) edge_reset_seen <= 1'b1;
+  end
+
   localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
 
   logic                                       apb_done;
@@ -125,27 +135,27 @@ module crs_regs_chk
 
   // one pulse per accepted commit, and one after reset
   a_front_commit_pulse :
-  assert property (@(posedge clk) disable iff (!rst_edge_n)
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       front_commit_done |=> regs_front_commit_q && (regs_front_prof_q == shadow_prev));
 
   a_enc_commit_pulse :
-  assert property (@(posedge clk) disable iff (!rst_edge_n)
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       enc_commit_done |=> regs_enc_commit_q && (regs_enc_prof_q == shadow_prev));
 
   a_front_pulse_cause :
-  assert property (@(posedge clk) disable iff (!rst_edge_n)
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       regs_front_commit_q |-> front_commit_prev || !boot_done_prev);
 
   a_enc_pulse_cause :
-  assert property (@(posedge clk) disable iff (!rst_edge_n)
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       regs_enc_commit_q |-> enc_commit_prev || !boot_done_prev);
 
   a_front_prof_hold :
-  assert property (@(posedge clk) disable iff (!rst_edge_n)
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       !regs_front_commit_q |-> regs_front_prof_q == front_prof_prev);
 
   a_enc_prof_hold :
-  assert property (@(posedge clk) disable iff (!rst_edge_n)
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       !regs_enc_commit_q |-> regs_enc_prof_q == enc_prof_prev);
 
   // counters fall only on a clear

@@ -6,3 +6,5 @@ lint_off -rule UNUSEDPARAM -file "*/crs_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*/crs_pkg.sv"
 // field functions take the polynomial as an int and use only its low m bits
 lint_off -rule UNUSEDSIGNAL -file "*/crs_gf_pkg.sv" -match "*poly*"
+// the edge copy of each reset samples the synchronized release on purpose
+lint_off -rule SYNCASYNCNET -file "*/crs_reset_sync.sv"

@@ -41,6 +41,24 @@ package crs_pkg;
   localparam int unsigned HDR_BITS_MAX = 384;
   localparam int unsigned HDR_SEQ_MAX = 16;
   localparam int unsigned HDR_EXT_LIMIT = 4096;
+  localparam int unsigned HDR_M_MAX = 6;
+  localparam int unsigned HDR_N_MAX = 63;
+  localparam int unsigned HDR_M_W = 3;
+  localparam int unsigned HDR_N_W = 6;
+  localparam int unsigned HDR_BIT_W = 9;
+  localparam int unsigned HDR_PAR_W = 5;
+  localparam int unsigned HDR_SEQ_W = 5;
+  localparam int unsigned HDR_LIMIT_W = 9;
+  localparam int unsigned HDR_STEP_W = 10;
+  localparam int unsigned HDR_STEP_MAX = 760;
+  localparam int unsigned HDR_ENTRY_W = 8;
+  localparam int unsigned HDR_BIAS_W = 16;
+  localparam int unsigned HDR_DT_W = 7;
+  localparam int unsigned HDR_SYMS_W = 6;
+  localparam int unsigned HDR_METRIC_W = 18;
+  localparam int unsigned HDR_IBC_W = 11;
+  localparam int unsigned HDR_GRANT_W = 13;
+  localparam int unsigned HDR_SUM_W = 5;
 
   // register block
   localparam int unsigned APB_ADDR_W = 14;
@@ -129,6 +147,45 @@ package crs_pkg;
 
   localparam int unsigned DESC_USED_W = $bits(crs_desc_t);
 
+  typedef enum logic [1:0] {
+    HDR_MODE_CYCLIC   = 2'd0,
+    HDR_MODE_SQUARING = 2'd1,
+    HDR_MODE_HYBRID   = 2'd2
+  } crs_hdr_mode_e;
+
+  // settings of a valid H bank, with the values derived from them
+  typedef struct packed {
+    logic [HDR_SEQ_MAX-1:0][HDR_LIMIT_W-1:0] limit;
+    logic [7:0][HDR_ENTRY_W-1:0]             metric;
+    logic [HDR_STEP_W-1:0]                   step_limit;
+    logic [HDR_BIAS_W-1:0]                   bias;
+    logic [HDR_DT_W-1:0]                     delta_t;
+    logic [HDR_SEQ_W-1:0]                    seqs;
+    crs_hdr_mode_e                           mode;
+    logic [HDR_N_W-1:0]                      k;
+    logic [HDR_N_W-1:0]                      n;
+    logic [HDR_M_W-1:0]                      m;
+    logic [HDR_BIT_W-1:0]                    info_bits;
+    logic [HDR_PAR_W-1:0]                    parity_bits;
+    logic [HDR_BIT_W-1:0]                    word_bits;
+    logic [HDR_SYMS_W-1:0]                   syms;
+  } crs_hbank_desc_t;
+
+  // header result, in the same queue word as crs_desc_t
+  localparam int unsigned HDR_DESC_PAD_W = DESC_USED_W - $bits(
+      crs_profile_t
+  ) - 3 - CNT_W - HDR_BITS_MAX;
+
+  typedef struct packed {
+    crs_profile_t              prof;
+    logic                      fail;
+    logic                      rescued;
+    logic                      lowconf;
+    logic [HDR_DESC_PAD_W-1:0] pad;
+    logic [CNT_W-1:0]          corr_cnt;
+    logic [HDR_BITS_MAX-1:0]   mask;
+  } crs_hdr_desc_t;
+
   // receive output tuser, also the counter event
   typedef struct packed {
     logic             overrun;
@@ -181,5 +238,24 @@ package crs_pkg;
     logic [QIDX_W-1:0] entry;
     crs_desc_t         desc;
   } crs_merge_t;
+
+  // m-bit rotation of a header symbol or degree, bit q moving to q + amount mod m,
+  // for amount below m
+  function automatic logic [HDR_M_MAX-1:0] hdr_rotate(input logic [HDR_M_MAX-1:0] value,
+                                                      input logic [HDR_M_W-1:0] amount,
+                                                      input logic [HDR_M_W-1:0] m);
+    logic [  HDR_M_MAX-1:0] mask;
+    logic [2*HDR_M_MAX-1:0] wide;
+    mask = HDR_M_MAX'((2 * HDR_M_MAX)'(1) << m) - 1'b1;
+    wide = (2 * HDR_M_MAX)'(value & mask);
+    wide = (wide << amount) | (wide >> (m - amount));
+    return wide[HDR_M_MAX-1:0] & mask;
+  endfunction
+
+  // rotation that undoes hdr_rotate by amount, for amount below m
+  function automatic logic [HDR_M_W-1:0] hdr_unrotate(input logic [HDR_M_W-1:0] amount,
+                                                      input logic [HDR_M_W-1:0] m);
+    return (amount == '0) ? '0 : m - amount;
+  endfunction
 
 endpackage

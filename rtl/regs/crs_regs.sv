@@ -39,6 +39,12 @@ module crs_regs
     output logic               regs_enc_commit_q,
     output crs_profile_t       regs_enc_prof_q,
 
+    output logic            [1:0][HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] regs_hdr_hbank_rows_q,
+    output crs_hbank_desc_t [1:0]                                     regs_hdr_hbank_desc_q,
+    output logic            [1:0][  HDR_SYMS_W-1:0]                   regs_front_hbank_syms_q,
+    input  logic            [1:0]                                     front_regs_hbank_use_q,
+    input  logic            [1:0]                                     hdr_regs_hbank_busy_q,
+
     input logic [TAG_W-1:0] front_regs_cur_tag_q,
     input logic             front_regs_pend_q,
     input logic [TAG_W-1:0] enc_regs_cur_tag_q,
@@ -308,8 +314,50 @@ module crs_regs
     end
   end
 
-  // header banks, none valid in this release
-  assign regs_front_hbank_valid_q = '0;
+  // header banks
+  // A bank is in use while the receive side's committed, current or pending profile
+  // names it, or while a header search holds it.
+  localparam logic [1:0] WindowBank0 = 2'd1;
+  localparam logic [1:0] WindowBank1 = 2'd2;
+
+  logic [1:0]                 hbank_sel;
+  logic [1:0]                 hbank_in_use;
+  logic [1:0][APB_DATA_W-1:0] hbank_rdata;
+  logic [1:0]                 hbank_mapped;
+  logic [1:0]                 hbank_refused;
+
+  assign hbank_sel[0] = apb_access && (apb_paddr[13:12] == WindowBank0);
+  assign hbank_sel[1] = apb_access && (apb_paddr[13:12] == WindowBank1);
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      hbank_in_use[bank] = front_regs_hbank_use_q[bank] || hdr_regs_hbank_busy_q[bank] ||
+          (regs_front_prof_q.hbank == crs_hbank_e'(bank + 1));
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_hbank
+    crs_hbank #(
+        .GF_M(GF_M)
+    ) u_hbank (
+        .clk          (clk),
+        .rst_edge_n   (rst_edge_n),
+        .hbank_sel    (hbank_sel[bank]),
+        .hbank_wr     (apb_pwrite),
+        .hbank_offset (apb_paddr[11:0]),
+        .hbank_wdata  (apb_pwdata),
+        .hbank_wmask  (apb_wr_mask),
+        .hbank_in_use (hbank_in_use[bank]),
+        .hbank_rdata  (hbank_rdata[bank]),
+        .hbank_mapped (hbank_mapped[bank]),
+        .hbank_refused(hbank_refused[bank]),
+        .hbank_valid_q(regs_front_hbank_valid_q[bank]),
+        .hbank_rows_q (regs_hdr_hbank_rows_q[bank]),
+        .hbank_desc_q (regs_hdr_hbank_desc_q[bank])
+    );
+
+    assign regs_front_hbank_syms_q[bank] = regs_hdr_hbank_desc_q[bank].syms;
+  end
 
   // commit
 
@@ -500,11 +548,18 @@ module crs_regs
       AddrCntFraming: rd_data = cnt_q[CntFraming];
       AddrCntOverrun: rd_data = cnt_q[CntOverrun];
       AddrCntClear: rd_data = '0;
-      default: addr_mapped = 1'b0;
+      default: begin
+        if (hbank_sel[0] || hbank_sel[1]) begin
+          rd_data     = hbank_sel[1] ? hbank_rdata[1] : hbank_rdata[0];
+          addr_mapped = hbank_sel[1] ? hbank_mapped[1] : hbank_mapped[0];
+        end else begin
+          addr_mapped = 1'b0;
+        end
+      end
     endcase
   end
 
   assign apb_prdata  = rd_data;
-  assign apb_pslverr = apb_access && (!addr_mapped || commit_refused);
+  assign apb_pslverr = apb_access && (!addr_mapped || commit_refused || (hbank_refused != '0));
 
 endmodule

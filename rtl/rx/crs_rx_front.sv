@@ -16,12 +16,14 @@ module crs_rx_front
     input  logic [       RxInW-1:0] s_axis_rx_tdata,
     input  logic [RX_IN_USER_W-1:0] s_axis_rx_tuser,
 
-    input logic               regs_front_commit_q,
-    input crs_profile_t       regs_front_prof_q,
-    input logic         [1:0] regs_front_hbank_valid_q,
+    input logic                               regs_front_commit_q,
+    input crs_profile_t                       regs_front_prof_q,
+    input logic         [1:0]                 regs_front_hbank_valid_q,
+    input logic         [1:0][HDR_SYMS_W-1:0] regs_front_hbank_syms_q,
 
     output logic [TAG_W-1:0] front_regs_cur_tag_q,
     output logic             front_regs_pend_q,
+    output logic [      1:0] front_regs_hbank_use_q,
 
     output crs_marks_t                        front_rx_marks_q,
     output logic       [           SymsW-1:0] front_rx_hard_q,
@@ -204,8 +206,10 @@ module crs_rx_front
   assign reject_s1 = ({1'b0, user_s1.sop_idx} >= IdxLimit) || header_bad_s1;
   assign start_s1 = strobe_s1 && !reject_s1;
   assign rej_s1 = strobe_s1 && reject_s1;
-  // payload length only, since a header needs a valid H bank and none exists yet
-  assign start_span_s1 = SpanW'(adopt_prof_s1.n) + SpanW'(user_s1.sop_idx);
+  // a header starts at symbol 0 and takes its length from its bank
+  assign start_span_s1 = (user_s1.kind == KIND_HEADER) ?
+      SpanW'(regs_front_hbank_syms_q[adopt_prof_s1.hbank == HBANK_1]) :
+      SpanW'(adopt_prof_s1.n) + SpanW'(user_s1.sop_idx);
 
   // bit confidences
   logic [BitConfW-1:0] bitconf_s1;
@@ -468,6 +472,40 @@ module crs_rx_front
       front_rx_marks_q <= '0;
     end else begin
       front_rx_marks_q <= out_marks_s3;
+    end
+  end
+
+  // H banks in use by the receive side
+  // A header that has just ended keeps its bank marked until it reaches the
+  // output row, where the header decoder marks it in turn.
+  logic [1:0] hbank_use_d;
+
+  function automatic logic [1:0] hbank_bits(input crs_hbank_e hbank);
+    return {hbank == HBANK_1, hbank == HBANK_0};
+  endfunction
+
+  always_comb begin
+    hbank_use_d = hbank_bits(cur_prof_d.hbank);
+    if (pend_valid_d) begin
+      hbank_use_d = hbank_use_d |
+          hbank_bits(pend_load_en ? regs_front_prof_q.hbank : pend_prof_s1.hbank);
+    end
+    if (marks_s2.eop && (marks_s2.eop_kind == KIND_HEADER)) begin
+      hbank_use_d = hbank_use_d | hbank_bits(marks_s2.eop_prof.hbank);
+    end
+    if (marks_s3.eop && (marks_s3.eop_kind == KIND_HEADER)) begin
+      hbank_use_d = hbank_use_d | hbank_bits(marks_s3.eop_prof.hbank);
+    end
+    if (front_rx_marks_q.eop && (front_rx_marks_q.eop_kind == KIND_HEADER)) begin
+      hbank_use_d = hbank_use_d | hbank_bits(front_rx_marks_q.eop_prof.hbank);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      front_regs_hbank_use_q <= '0;
+    end else begin
+      front_regs_hbank_use_q <= hbank_use_d;
     end
   end
 

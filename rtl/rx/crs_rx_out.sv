@@ -190,8 +190,9 @@ module crs_rx_out
   logic [CORR_MAX-1:0][BaseW-1:0] new_rel_s4;
   fix_t [    FixN-1:0]            fix_s4;
 
-  assign old_apply_s4 = cur_decode_q && side_s4.valid && !(cur_desc_q.fail && !cur_desc_q.rescued);
-  assign new_apply_s4 = fetched_s4 &&
+  assign old_apply_s4 = cur_decode_q && (cur_kind_q == KIND_PAYLOAD) && side_s4.valid &&
+      !(cur_desc_q.fail && !cur_desc_q.rescued);
+  assign new_apply_s4 = fetched_s4 && (side_s4.sop_kind == KIND_PAYLOAD) &&
       !(queue_out_fetch_desc_q.fail && !queue_out_fetch_desc_q.rescued);
 
   always_comb begin
@@ -211,6 +212,54 @@ module crs_rx_out
     end
   end
 
+  // stage 4: header masks, one slice of the changed bits per row
+  // A header result that timed out was never written, so its queue word is not read.
+  localparam int unsigned HdrBeats = (HDR_BITS_MAX + SymsW - 1) / SymsW;
+  localparam int unsigned HdrBeatW = $clog2(HdrBeats + 1);
+
+  // verilator lint_off UNUSEDSIGNAL
+  // status fields are read at the end row, and a start row takes the first slice only
+  crs_hdr_desc_t                           new_hdr_s4;
+  crs_hdr_desc_t                           cur_hdr_s4;
+  logic          [HdrBeats-1:0][SymsW-1:0] new_hdr_slices;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [HdrBeats-1:0][SymsW-1:0] cur_hdr_slices;
+  logic          [HdrBeatW-1:0]            cur_hdr_beat_q;
+  logic                                    new_hdr_apply_s4;
+  logic                                    cur_hdr_apply_s4;
+  logic          [   SymsW-1:0]            hdr_mask_s4;
+
+  assign new_hdr_s4 = crs_hdr_desc_t'(queue_out_fetch_desc_q);
+  assign cur_hdr_s4 = crs_hdr_desc_t'(cur_desc_q);
+  assign new_hdr_slices = (HdrBeats * SymsW)'(new_hdr_s4.mask);
+  assign cur_hdr_slices = (HdrBeats * SymsW)'(cur_hdr_s4.mask);
+  assign new_hdr_apply_s4 = fetched_s4 && (side_s4.sop_kind == KIND_HEADER) &&
+      !queue_out_fetch_timeout_q;
+  assign cur_hdr_apply_s4 = cur_decode_q && (cur_kind_q == KIND_HEADER) && !cur_timeout_q &&
+      side_s4.valid && (cur_hdr_beat_q < HdrBeatW'(HdrBeats));
+
+  always_comb begin
+    hdr_mask_s4 = '0;
+    if (cur_hdr_apply_s4) begin
+      hdr_mask_s4 = cur_hdr_slices[cur_hdr_beat_q[HdrBeatW-1:0]];
+    end
+    if (new_hdr_apply_s4) begin
+      hdr_mask_s4 = hdr_mask_s4 | new_hdr_slices[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_hdr_beat_q <= '0;
+    end else if (exists_s4 && side_s4.valid) begin
+      if (sop_s4) begin
+        cur_hdr_beat_q <= HdrBeatW'(1);
+      end else if (cur_hdr_beat_q != '1) begin
+        cur_hdr_beat_q <= cur_hdr_beat_q + 1'b1;
+      end
+    end
+  end
+
   // stage 4: status
   // An end at or after the start index closes the codeword started in this
   // row (a header within one beat), any other end closes the older one.
@@ -226,6 +275,10 @@ module crs_rx_out
   logic                      start_mark_s4;
   logic                      tvalid_s4;
   crs_rx_tuser_t             tuser_s4;
+  // verilator lint_off UNUSEDSIGNAL
+  // the mask is applied from the stage 4 slices
+  crs_hdr_desc_t             end_hdr_s4;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     if (eop_new_s4) begin
@@ -248,7 +301,8 @@ module crs_rx_out
   assign tvalid_s4 = exists_s4 && (side_s4.valid || side_s4.abort);
 
   always_comb begin
-    tuser_s4 = '0;
+    tuser_s4   = '0;
+    end_hdr_s4 = '0;
     if (tvalid_s4) begin
       tuser_s4.nodata = !side_s4.valid;
       tuser_s4.sop    = side_s4.sop;
@@ -268,7 +322,18 @@ module crs_rx_out
         tuser_s4.eop_idx  = side_s4.eop_idx;
         tuser_s4.eop_kind = end_kind_s4;
         tuser_s4.overrun  = side_s4.eop_overrun;
-        if (end_decode_s4) begin
+        if (end_decode_s4 && (end_kind_s4 == KIND_HEADER)) begin
+          end_hdr_s4       = crs_hdr_desc_t'(end_desc_s4);
+          tuser_s4.timeout = end_timeout_s4;
+          if (end_timeout_s4) begin
+            tuser_s4.eop_tag = end_tag_s4;
+          end else begin
+            tuser_s4.eop_tag  = end_hdr_s4.prof.tag;
+            tuser_s4.corr_cnt = end_hdr_s4.fail ? '0 : end_hdr_s4.corr_cnt;
+            tuser_s4.uncorr   = end_hdr_s4.fail;
+            tuser_s4.lowconf  = end_hdr_s4.lowconf;
+          end
+        end else if (end_decode_s4) begin
           tuser_s4.eop_tag  = end_desc_s4.prof.tag;
           tuser_s4.corr_cnt = end_uncorr_s4 ? '0 : CNT_W'(end_desc_s4.ncorr);
           tuser_s4.uncorr   = end_uncorr_s4;
@@ -288,6 +353,7 @@ module crs_rx_out
   logic                      tvalid_s5;
   crs_rx_tuser_t             tuser_s5;
   logic          [SymsW-1:0] hard_s5;
+  logic          [SymsW-1:0] hdr_mask_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,9 +367,10 @@ module crs_rx_out
 
   always_ff @(posedge clk) begin
     if (exists_s4) begin
-      fix_s5   <= fix_s4;
-      tuser_s5 <= tuser_s4;
-      hard_s5  <= hard_s4;
+      fix_s5      <= fix_s4;
+      tuser_s5    <= tuser_s4;
+      hard_s5     <= hard_s4;
+      hdr_mask_s5 <= hdr_mask_s4;
     end
   end
 
@@ -316,7 +383,7 @@ module crs_rx_out
   logic          [    SymsW-1:0]           hard_s6;
 
   always_comb begin
-    mask_s5 = '0;
+    mask_s5 = hdr_mask_s5;
     for (int unsigned lane = 0; lane < BEAT_SYMS; lane++) begin
       for (int unsigned fix = 0; fix < FixN; fix++) begin
         if (fix_s5[fix].hit && (fix_s5[fix].lane == LaneW'(lane))) begin

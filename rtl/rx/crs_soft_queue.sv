@@ -20,6 +20,13 @@ module crs_soft_queue
     output logic                    queue_soft_merge_ack_q,
     output logic                    queue_soft_merge_drop_q,
 
+    input  logic                    hdr_queue_claim_valid_q,
+    input  logic       [QIDX_W-1:0] hdr_queue_claim_entry_q,
+    input  logic                    hdr_queue_merge_valid_q,
+    input  crs_merge_t              hdr_queue_merge_q,
+    output logic                    queue_hdr_merge_ack_q,
+    output logic                    queue_hdr_merge_drop_q,
+
     input  logic [QIDX_W-1:0] out_queue_probe_entry,
     output logic              queue_out_probe_live,
     output logic [ ROW_W-1:0] queue_out_probe_start_row,
@@ -55,6 +62,11 @@ module crs_soft_queue
   logic                                    merge_dead;
   logic                                    merge_go;
   logic                                    merge_leave;
+  logic                                    hdr_hold_valid_q;
+  crs_merge_t                              hdr_hold_q;
+  logic                                    hdr_dead;
+  logic                                    hdr_go;
+  logic                                    hdr_leave;
 
   assign alloc = front_queue_marks_q.eop && !front_queue_marks_q.eop_overrun;
 
@@ -78,6 +90,9 @@ module crs_soft_queue
       if (soft_queue_claim_valid_q) begin
         pending_q[soft_queue_claim_entry_q] <= 1'b1;
       end
+      if (hdr_queue_claim_valid_q) begin
+        pending_q[hdr_queue_claim_entry_q] <= 1'b1;
+      end
       if (alloc) begin
         pending_q[front_queue_marks_q.eop_entry] <= 1'b0;
       end
@@ -90,6 +105,9 @@ module crs_soft_queue
     end else begin
       if (merge_go) begin
         merged_q[merge_hold_q.entry] <= 1'b1;
+      end
+      if (hdr_go) begin
+        merged_q[hdr_hold_q.entry] <= 1'b1;
       end
       if (alloc) begin
         merged_q[front_queue_marks_q.eop_entry] <= 1'b0;
@@ -108,7 +126,7 @@ module crs_soft_queue
   assign queue_out_probe_live = live_q[out_queue_probe_entry];
   assign queue_out_probe_start_row = start_row_q[out_queue_probe_entry];
 
-  // port arbitration, fetch first, then hard writes, then merges
+  // port arbitration, fetch first, then hard writes, then merges, header results last
   // A merge checks the live bit when it reaches the port, so a fetch sampled at
   // the same edge as the merge, or at any edge before its write, drops it. A
   // hard result that finds the entry already merged is discarded, so the soft
@@ -119,14 +137,25 @@ module crs_soft_queue
   assign merge_dead = merge_hold_valid_q && !live_q[merge_hold_q.entry];
   assign merge_go = merge_hold_valid_q && !merge_dead && !fetch_valid_s1 && !hard_go;
   assign merge_leave = merge_go || merge_dead;
+  assign hdr_dead = hdr_hold_valid_q && !live_q[hdr_hold_q.entry];
+  assign hdr_go = hdr_hold_valid_q && !hdr_dead && !fetch_valid_s1 && !hard_go && !merge_go;
+  assign hdr_leave = hdr_go || hdr_dead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hard_hold_valid_q  <= 1'b0;
       merge_hold_valid_q <= 1'b0;
+      hdr_hold_valid_q   <= 1'b0;
     end else begin
       hard_hold_valid_q  <= chien_queue_wr_valid_q || (hard_hold_valid_q && !hard_leave);
       merge_hold_valid_q <= soft_queue_merge_valid_q || (merge_hold_valid_q && !merge_leave);
+      hdr_hold_valid_q   <= hdr_queue_merge_valid_q || (hdr_hold_valid_q && !hdr_leave);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_queue_merge_valid_q) begin
+      hdr_hold_q <= hdr_queue_merge_q;
     end
   end
 
@@ -148,9 +177,13 @@ module crs_soft_queue
     if (!rst_n) begin
       queue_soft_merge_ack_q  <= 1'b0;
       queue_soft_merge_drop_q <= 1'b0;
+      queue_hdr_merge_ack_q   <= 1'b0;
+      queue_hdr_merge_drop_q  <= 1'b0;
     end else begin
       queue_soft_merge_ack_q  <= merge_go;
       queue_soft_merge_drop_q <= merge_dead;
+      queue_hdr_merge_ack_q   <= hdr_go;
+      queue_hdr_merge_drop_q  <= hdr_dead;
     end
   end
 
@@ -165,8 +198,17 @@ module crs_soft_queue
   // verilator lint_on UNUSEDSIGNAL
   crs_desc_t              write_desc;
 
-  assign write_desc = hard_go ? hard_hold_desc_q : merge_hold_q.desc;
-  assign ram_en = fetch_valid_s1 || hard_go || merge_go;
+  always_comb begin
+    if (hard_go) begin
+      write_desc = hard_hold_desc_q;
+    end else if (merge_go) begin
+      write_desc = merge_hold_q.desc;
+    end else begin
+      write_desc = hdr_hold_q.desc;
+    end
+  end
+
+  assign ram_en = fetch_valid_s1 || hard_go || merge_go || hdr_go;
   assign ram_we = !fetch_valid_s1;
   assign ram_wdata = DESC_W'(write_desc);
 
@@ -175,8 +217,10 @@ module crs_soft_queue
       ram_addr = fetch_entry_s1;
     end else if (hard_go) begin
       ram_addr = hard_hold_entry_q;
-    end else begin
+    end else if (merge_go) begin
       ram_addr = merge_hold_q.entry;
+    end else begin
+      ram_addr = hdr_hold_q.entry;
     end
   end
 

@@ -79,16 +79,23 @@ module crs_rsfec_top
       .rst_edge_n(apb_rst_edge_n)
   );
 
+  // header banks
+  logic            [      1:0][HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] regs_hdr_hbank_rows_q;
+  crs_hbank_desc_t [      1:0]                                     regs_hdr_hbank_desc_q;
+  logic            [      1:0][  HDR_SYMS_W-1:0]                   regs_front_hbank_syms_q;
+  logic            [      1:0]                                     front_regs_hbank_use_q;
+  logic            [      1:0]                                     hdr_regs_hbank_busy_q;
+
   // register block
-  logic                     regs_front_commit_q;
-  crs_profile_t             regs_front_prof_q;
-  logic         [      1:0] regs_front_hbank_valid_q;
-  logic                     regs_enc_commit_q;
-  crs_profile_t             regs_enc_prof_q;
-  logic         [TAG_W-1:0] front_regs_cur_tag_q;
-  logic                     front_regs_pend_q;
-  logic         [TAG_W-1:0] enc_regs_cur_tag_q;
-  logic                     enc_regs_pend_q;
+  logic                                                            regs_front_commit_q;
+  crs_profile_t                                                    regs_front_prof_q;
+  logic            [      1:0]                                     regs_front_hbank_valid_q;
+  logic                                                            regs_enc_commit_q;
+  crs_profile_t                                                    regs_enc_prof_q;
+  logic            [TAG_W-1:0]                                     front_regs_cur_tag_q;
+  logic                                                            front_regs_pend_q;
+  logic            [TAG_W-1:0]                                     enc_regs_cur_tag_q;
+  logic                                                            enc_regs_pend_q;
 
   crs_regs #(
       .BEAT_SYMS    (BEAT_SYMS),
@@ -119,6 +126,11 @@ module crs_rsfec_top
       .front_regs_pend_q       (front_regs_pend_q),
       .enc_regs_cur_tag_q      (enc_regs_cur_tag_q),
       .enc_regs_pend_q         (enc_regs_pend_q),
+      .regs_hdr_hbank_rows_q   (regs_hdr_hbank_rows_q),
+      .regs_hdr_hbank_desc_q   (regs_hdr_hbank_desc_q),
+      .regs_front_hbank_syms_q (regs_front_hbank_syms_q),
+      .front_regs_hbank_use_q  (front_regs_hbank_use_q),
+      .hdr_regs_hbank_busy_q   (hdr_regs_hbank_busy_q),
       .out_regs_evt_valid_q    (m_axis_rx_tvalid),
       .out_regs_evt_q          (m_axis_rx_tuser),
       .irq                     (irq)
@@ -146,6 +158,8 @@ module crs_rsfec_top
       .regs_front_commit_q     (regs_front_commit_q),
       .regs_front_prof_q       (regs_front_prof_q),
       .regs_front_hbank_valid_q(regs_front_hbank_valid_q),
+      .regs_front_hbank_syms_q (regs_front_hbank_syms_q),
+      .front_regs_hbank_use_q  (front_regs_hbank_use_q),
       .front_regs_cur_tag_q    (front_regs_cur_tag_q),
       .front_regs_pend_q       (front_regs_pend_q),
       .front_rx_marks_q        (front_rx_marks_q),
@@ -272,16 +286,23 @@ module crs_rsfec_top
   );
 
   // codeword descriptors
-  logic      [QIDX_W-1:0] out_queue_probe_entry;
-  logic                   queue_out_probe_live;
-  logic      [ ROW_W-1:0] queue_out_probe_start_row;
-  logic                   out_queue_fetch_valid;
-  logic      [QIDX_W-1:0] out_queue_fetch_entry;
-  logic                   queue_out_fetch_valid_q;
-  crs_desc_t              queue_out_fetch_desc_q;
-  logic                   queue_out_fetch_timeout_q;
-  logic                   queue_soft_merge_ack_q;
-  logic                   queue_soft_merge_drop_q;
+  logic       [QIDX_W-1:0] out_queue_probe_entry;
+  logic                    queue_out_probe_live;
+  logic       [ ROW_W-1:0] queue_out_probe_start_row;
+  logic                    out_queue_fetch_valid;
+  logic       [QIDX_W-1:0] out_queue_fetch_entry;
+  logic                    queue_out_fetch_valid_q;
+  crs_desc_t               queue_out_fetch_desc_q;
+  logic                    queue_out_fetch_timeout_q;
+  logic                    queue_soft_merge_ack_q;
+  logic                    queue_soft_merge_drop_q;
+
+  logic                    hdr_queue_claim_valid_q;
+  logic       [QIDX_W-1:0] hdr_queue_claim_entry_q;
+  logic                    hdr_queue_merge_valid_q;
+  crs_merge_t              hdr_queue_merge_q;
+  logic                    queue_hdr_merge_ack_q;
+  logic                    queue_hdr_merge_drop_q;
 
   crs_soft_queue u_soft_queue (
       .clk                      (clk),
@@ -296,6 +317,12 @@ module crs_rsfec_top
       .soft_queue_merge_q       ('0),
       .queue_soft_merge_ack_q   (queue_soft_merge_ack_q),
       .queue_soft_merge_drop_q  (queue_soft_merge_drop_q),
+      .hdr_queue_claim_valid_q  (hdr_queue_claim_valid_q),
+      .hdr_queue_claim_entry_q  (hdr_queue_claim_entry_q),
+      .hdr_queue_merge_valid_q  (hdr_queue_merge_valid_q),
+      .hdr_queue_merge_q        (hdr_queue_merge_q),
+      .queue_hdr_merge_ack_q    (queue_hdr_merge_ack_q),
+      .queue_hdr_merge_drop_q   (queue_hdr_merge_drop_q),
       .out_queue_probe_entry    (out_queue_probe_entry),
       .queue_out_probe_live     (queue_out_probe_live),
       .queue_out_probe_start_row(queue_out_probe_start_row),
@@ -304,6 +331,28 @@ module crs_rsfec_top
       .queue_out_fetch_valid_q  (queue_out_fetch_valid_q),
       .queue_out_fetch_desc_q   (queue_out_fetch_desc_q),
       .queue_out_fetch_timeout_q(queue_out_fetch_timeout_q)
+  );
+
+  // header sequential decoder
+  crs_hdr_dec #(
+      .GF_M(GF_M),
+      .BEAT_SYMS(BEAT_SYMS)
+  ) u_hdr_dec (
+      .clk(clk),
+      .rst_n(dp_rst_n),
+      .rst_edge_n(dp_rst_edge_n),
+      .front_hdr_marks_q(front_rx_marks_q),
+      .front_hdr_hard_q(front_rx_hard_q),
+      .front_hdr_bitconf_q(front_rx_bitconf_q),
+      .regs_hdr_hbank_rows_q(regs_hdr_hbank_rows_q),
+      .regs_hdr_hbank_desc_q(regs_hdr_hbank_desc_q),
+      .hdr_queue_claim_valid_q(hdr_queue_claim_valid_q),
+      .hdr_queue_claim_entry_q(hdr_queue_claim_entry_q),
+      .hdr_queue_merge_valid_q(hdr_queue_merge_valid_q),
+      .hdr_queue_merge_q(hdr_queue_merge_q),
+      .queue_hdr_merge_ack_q(queue_hdr_merge_ack_q),
+      .queue_hdr_merge_drop_q(queue_hdr_merge_drop_q),
+      .hdr_regs_hbank_busy_q(hdr_regs_hbank_busy_q)
   );
 
   // output patch and status

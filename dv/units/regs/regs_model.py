@@ -26,6 +26,17 @@ MAPPED = ([ID, BUILD, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE]
 RO = [ID, BUILD, STATUS] + COUNTERS
 WO = [COMMIT, CNT_CLEAR]
 
+
+def hbank_mapped(addr):
+    """Registers of the H-bank windows: rows, descriptor words and extension limits."""
+    if (addr >> 12) not in (1, 2) or addr & 3:
+        return False
+    offset = addr & 0xFFF
+    if offset < 0x800:
+        return (offset >> 6) < 24 and ((offset >> 2) & 0xF) < 12
+    return offset in (0x800, 0x804, 0x808, 0x80C, 0x810, 0x814) or 0x840 <= offset < 0x880
+
+
 # writable bits of the RW registers
 RW_MASK = {
     PROF_NK: 0x03FF03FF,
@@ -242,7 +253,7 @@ class RegsModel:
         committed = self.shadow
         irq_enable = self.irq_enable
         if access:
-            if s.paddr not in MAPPED:
+            if s.paddr not in MAPPED and not hbank_mapped(s.paddr):
                 err = 1
             elif s.pwrite:
                 if s.paddr == PROF_NK:

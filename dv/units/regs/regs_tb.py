@@ -315,16 +315,16 @@ async def byte_strobes(dut):
 
 @cocotb.test()
 async def unmapped_addresses(dut):
-    """Gaps, unaligned addresses and both H-bank windows complete with PSLVERR."""
+    """Gaps, unaligned addresses and the holes of both H-bank windows complete with PSLVERR."""
     tb = await Bench.create(dut)
     rng = tb.rng
     tb.evt_mode = "random"
     addrs = [0x001, 0x002, 0x003, 0x008, 0x00C, 0x012, 0x028, 0x02C, 0x031, 0x050, 0x054,
-             0x0FC, 0x100, 0x800, 0xFFC, 0x1000, 0x1004, 0x1010, 0x1800, 0x1FFC, 0x1FFF,
-             0x2000, 0x2018, 0x2ABC, 0x2FFC, 0x3000, 0x3010, 0x3FFC, 0x3FFF]
+             0x0FC, 0x100, 0x800, 0xFFC, 0x1030, 0x1002, 0x1600, 0x1818, 0x1FFC, 0x1FFF,
+             0x2030, 0x2838, 0x2ABC, 0x2FFC, 0x3000, 0x3010, 0x3FFC, 0x3FFF]
     while len(addrs) < 60:
         addr = rng.randrange(1 << 14)
-        if addr not in rm.MAPPED:
+        if addr not in rm.MAPPED and not rm.hbank_mapped(addr):
             addrs.append(addr)
     before = await tb.all_registers()
     mark = tb.mark()
@@ -473,7 +473,7 @@ async def presetn_mid_traffic(dut):
         if choice < 0.3:
             tb.apb.read_nowait(rng.choice(rm.MAPPED))
         elif choice < 0.4:
-            tb.apb.read_nowait(rng.choice([0x008, 0x1000, 0x2FFC]), error_expected=True)
+            tb.apb.read_nowait(rng.choice([0x008, 0x1030, 0x2FFC]), error_expected=True)
         elif choice < 0.55:
             prof = valid_profile()
             tb.apb.write_nowait(rm.PROF_NK, prof.nk_word())
@@ -515,7 +515,7 @@ async def presetn_mid_traffic(dut):
         lambda: tb.apb.write_nowait(rm.PROF_NK, new.nk_word()),
         lambda: tb.apb.write_nowait(rm.COMMIT, 3),
         lambda: tb.apb.read_nowait(rm.CNT_CW),
-        lambda: tb.apb.read_nowait(0x1000, error_expected=True),
+        lambda: tb.apb.read_nowait(0x1030, error_expected=True),
     ]
     for op in stuck_ops:
         await tb.assert_reset()

@@ -28,8 +28,8 @@ def test_regs(build):
     prof = rm.RESET_PROFILES[build]
     params = dict(rm.BUILDS[build])
     params["RESET_PROFILE"] = f"39'h{prof.packed():x}"
-    sources = [rtl("rtl/pkg/crs_pkg.sv"), rtl("rtl/regs/crs_regs.sv"),
-               rtl("rtl/chk/crs_regs_chk.sv")]
+    sources = [rtl("rtl/pkg/crs_pkg.sv"), rtl("rtl/regs/crs_hbank.sv"),
+               rtl("rtl/regs/crs_regs.sv"), rtl("rtl/chk/crs_regs_chk.sv")]
     run("crs_regs", "regs_tb", HERE, sources, str(BUILD_DIR / build), parameters=params,
         extra_env={"CRS_REGS_BUILD": build})
 

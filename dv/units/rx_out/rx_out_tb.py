@@ -11,6 +11,12 @@ from units import crs_structs as cs
 
 GF_M = int(os.environ["CRS_GF_M"])
 W = int(os.environ["CRS_BEAT_SYMS"])
+HDR_BITS_MAX = 384
+# crs_hdr_desc_t, the header result in the same queue word
+HDR_DESC = [
+    ("prof", cs.PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("pad", 32),
+    ("corr_cnt", 9), ("mask", HDR_BITS_MAX),
+]
 OUT_LATENCY = 8
 FETCH_LATENCY = 3
 ROWS = 1024
@@ -124,7 +130,8 @@ class Stream:
         self.rows[last_row]["eop_of"] = word
         if not overrun:
             word.entry = len(self.entries)
-            word.desc = desc or self.random_desc(word, n)
+            word.desc = desc or (self.random_hdr_desc(word, n) if kind else
+                                 self.random_desc(word, n))
             word.timeout = timeout
             self.entries.append(word)
         return word
@@ -142,6 +149,14 @@ class Stream:
         return {"prof": {"tag": word.tag, "n": n}, "fail": 0, "rescued": 0, "lowconf": 0,
                 "ncorr": ncorr, "corr": corr}
 
+    def random_hdr_desc(self, word, n):
+        """Changed bits over the header's symbols, which start at symbol 0."""
+        bits = min(n * GF_M, HDR_BITS_MAX)
+        mask = self.rng.getrandbits(bits)
+        return {"prof": {"tag": word.tag}, "fail": 0, "rescued": 0,
+                "lowconf": self.rng.getrandbits(1), "corr_cnt": bin(mask).count("1"),
+                "mask": mask}
+
     # expected output
     def expected(self):
         beats = []
@@ -150,6 +165,13 @@ class Stream:
             beats.append({"row": row, "symbols": symbols})
         for word in self.entries:
             desc = word.desc
+            if word.kind:
+                if not word.timeout and not desc["fail"]:
+                    for b in range(HDR_BITS_MAX):
+                        if (desc["mask"] >> b) & 1:
+                            row_index, idx = word.slots[b // GF_M]
+                            beats[row_index]["symbols"][idx] ^= 1 << (b % GF_M)
+                continue
             if desc["fail"] and not desc["rescued"]:
                 continue
             for corr in desc["corr"][:desc["ncorr"]]:
@@ -173,7 +195,15 @@ class Stream:
                     word = row["eop_of"]
                     user.update(eop=1, eop_idx=side["eop_idx"], eop_kind=word.kind,
                                 overrun=side.get("eop_overrun", 0), eop_tag=word.tag)
-                    if word.desc is not None:
+                    if word.desc is not None and word.kind:
+                        desc = word.desc
+                        if word.timeout:
+                            user.update(timeout=1)
+                        else:
+                            user.update(eop_tag=desc["prof"]["tag"], uncorr=desc["fail"],
+                                        corr_cnt=0 if desc["fail"] else desc["corr_cnt"],
+                                        lowconf=desc["lowconf"])
+                    elif word.desc is not None:
                         desc = word.desc
                         uncorr = int(desc["fail"] and not desc["rescued"])
                         user.update(eop_tag=desc["prof"]["tag"], uncorr=uncorr,
@@ -245,7 +275,8 @@ class Bench:
         word = self.results.pop(cycle, None)
         dut.queue_out_fetch_valid_q.value = int(word is not None)
         if word is not None:
-            dut.queue_out_fetch_desc_q.value = cs.pack(cs.DESC, word.desc)
+            layout = HDR_DESC if word.kind else cs.DESC
+            dut.queue_out_fetch_desc_q.value = cs.pack(layout, word.desc)
             dut.queue_out_fetch_timeout_q.value = word.timeout
         else:
             dut.queue_out_fetch_timeout_q.value = 0

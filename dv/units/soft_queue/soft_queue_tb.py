@@ -75,6 +75,10 @@ class QueueBench:
         dut.soft_queue_claim_entry_q.value = 0
         dut.soft_queue_merge_valid_q.value = 0
         dut.soft_queue_merge_q.value = 0
+        dut.hdr_queue_claim_valid_q.value = 0
+        dut.hdr_queue_claim_entry_q.value = 0
+        dut.hdr_queue_merge_valid_q.value = 0
+        dut.hdr_queue_merge_q.value = 0
         dut.out_queue_fetch_valid.value = 0
         dut.out_queue_fetch_entry.value = 0
 

@@ -1,0 +1,106 @@
+module crs_hdr_dec_chk
+  import crs_pkg::*;
+#(
+    parameter int unsigned DEADLINE = 990
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   end_row,
+    input logic                   take,
+    input logic                   hdr_queue_claim_valid_q,
+    input logic                   hdr_queue_merge_valid_q,
+    input logic                   search_start,
+    input logic                   search_end,
+    input logic                   abandon,
+    input logic [HDR_GRANT_W-1:0] granted,
+    input logic [ HDR_STEP_W-1:0] search_cycles,
+    input logic [ HDR_STEP_W-1:0] step_limit,
+    input logic [  HDR_SEQ_W-1:0] seqs,
+    input logic                   rank_done,
+    input logic                   load_done,
+    input logic                   result_done
+);
+
+  localparam int unsigned AgeW = $clog2(DEADLINE + 2);
+
+  logic            busy_q;
+  logic [AgeW-1:0] age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      age_q  <= '0;
+    end else begin
+      if (take) begin
+        busy_q <= 1'b1;
+        age_q  <= '0;
+      end else if (busy_q && (age_q != '1)) begin
+        age_q <= age_q + 1'b1;
+      end
+      if (hdr_queue_merge_valid_q || abandon) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // every header end is claimed in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) end_row |=> hdr_queue_claim_valid_q)
+  else $error("header end without a claim");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_queue_claim_valid_q |-> $past(end_row))
+  else $error("claim without a header end");
+
+  // one header at a time, and its result leaves before the deadline
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy_q)
+  else $error("header taken while another is in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_queue_merge_valid_q |-> busy_q && (32'(age_q) + 2 <= DEADLINE))
+  else $error("result %0d cycles after the header end, deadline %0d", age_q + 2, DEADLINE);
+
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_queue_merge_valid_q |=> !busy_q)
+  else $error("result did not free the decoder");
+
+  // the search stops within its limits
+  assert property (@(posedge clk) disable iff (!rst_n) granted <= HDR_GRANT_W'(HDR_EXT_LIMIT))
+  else $error("%0d extensions granted, limit %0d", granted, HDR_EXT_LIMIT);
+
+  assert property (@(posedge clk) disable iff (!rst_n) search_cycles <= step_limit)
+  else $error("search ran %0d cycles, step limit %0d", search_cycles, step_limit);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_start |-> (seqs != '0) && (seqs <= HDR_SEQ_W'(HDR_SEQ_MAX)))
+  else $error("search started with %0d sequences", seqs);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_start |-> ##[1:HDR_STEP_MAX+1] (search_end || abandon || !busy_q))
+  else $error("search did not end within the step limit");
+
+  // stage handshakes come only while a header is in flight
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rank_done || load_done || search_end || result_done |-> busy_q)
+  else $error("decoder stage finished without a header in flight");
+
+endmodule
+
+bind crs_hdr_dec crs_hdr_dec_chk #(
+    .DEADLINE(DEADLINE)
+) u_crs_hdr_dec_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .end_row                (end_row),
+    .take                   (take),
+    .hdr_queue_claim_valid_q(hdr_queue_claim_valid_q),
+    .hdr_queue_merge_valid_q(hdr_queue_merge_valid_q),
+    .search_start           (search_start),
+    .search_end             (search_end),
+    .abandon                (abandon),
+    .granted                (granted),
+    .search_cycles          (search_cycles),
+    .step_limit             (desc_q.step_limit),
+    .seqs                   (desc_q.seqs),
+    .rank_done              (rank_done),
+    .load_done              (load_done),
+    .result_done            (result_done)
+);

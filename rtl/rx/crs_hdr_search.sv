@@ -1,0 +1,147 @@
+module crs_hdr_search
+  import crs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [   HDR_BIT_W-1:0]                   info_bits,
+    input logic [HDR_ROWS_MAX-1:0]                   parity_mask,
+    input logic [     HDR_M_W-1:0]                   m,
+    input logic [             7:0][ HDR_ENTRY_W-1:0] metric,
+    input logic [    HDR_DT_W-1:0]                   delta_t,
+    input logic [  HDR_BIAS_W-1:0]                   bias,
+    input logic [ HDR_SEQ_MAX-1:0][ HDR_LIMIT_W-1:0] limit,
+    input logic [  HDR_STEP_W-1:0]                   step_limit,
+    input logic [   HDR_SEQ_W-1:0]                   seqs,
+    input logic [HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] h_rows,
+
+    input logic                                              load_valid,
+    input logic                                              load_parity,
+    input logic [HDR_SEQ_MAX-1:0][HDR_M_MAX-1:0]             load_hard,
+    input logic [HDR_SEQ_MAX-1:0][HDR_M_MAX-1:0][CONF_W-1:0] load_conf,
+
+    input  logic start,
+    input  logic abandon,
+    output logic end_q,
+
+    output logic [HDR_SEQ_MAX-1:0]                   valid_q,
+    output logic [HDR_SEQ_MAX-1:0]                   found_q,
+    output logic [HDR_SEQ_MAX-1:0][HDR_METRIC_W-1:0] best_q,
+    output logic [HDR_SEQ_MAX-1:0][HDR_BITS_MAX-1:0] best_taken_q,
+    output logic [HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] best_state_q,
+    output logic [HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] parity_hard_q,
+    output logic [HDR_SEQ_MAX-1:0][ HDR_LIMIT_W-1:0] ext_q,
+    output logic [HDR_SEQ_MAX-1:0][  HDR_STEP_W-1:0] steps_q,
+    output logic [HDR_GRANT_W-1:0]                   granted_q,
+    output logic [ HDR_STEP_W-1:0]                   cycles_q
+);
+
+  localparam int unsigned Seqs = HDR_SEQ_MAX;
+  localparam logic [HDR_GRANT_W-1:0] GlobalLimit = HDR_GRANT_W'(HDR_EXT_LIMIT);
+
+  logic            searching_q;
+  logic            run;
+  logic            ended;
+  logic [Seqs-1:0] done;
+  logic [Seqs-1:0] request;
+  logic [Seqs-1:0] grant;
+  logic            spent;
+
+  // contexts
+  for (genvar seq = 0; seq < Seqs; seq++) begin : g_ctx
+    crs_hdr_ctx u_ctx (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .info_bits    (info_bits),
+        .parity_mask  (parity_mask),
+        .m            (m),
+        .metric       (metric),
+        .delta_t      (delta_t),
+        .bias         (bias),
+        .limit        (limit[seq]),
+        .step_limit   (step_limit),
+        .h_rows       (h_rows),
+        .load_valid   (load_valid),
+        .load_parity  (load_parity),
+        .load_hard    (load_hard[seq]),
+        .load_conf    (load_conf[seq]),
+        .start        (start),
+        .enable       (HDR_SEQ_W'(seq) < seqs),
+        .run          (run),
+        .ext_req_d    (request[seq]),
+        .ext_grant    (grant[seq]),
+        .stop_all     (spent),
+        .done_q       (done[seq]),
+        .valid_q      (valid_q[seq]),
+        .found_q      (found_q[seq]),
+        .best_q       (best_q[seq]),
+        .best_taken_q (best_taken_q[seq]),
+        .best_state_q (best_state_q[seq]),
+        .parity_hard_q(parity_hard_q[seq]),
+        .ext_q        (ext_q[seq]),
+        .steps_q      (steps_q[seq])
+    );
+  end
+
+  // global extension count, granted in sequence order
+  logic [HDR_GRANT_W-1:0] granted_d;
+
+  always_comb begin
+    granted_d = granted_q;
+    for (int unsigned seq = 0; seq < Seqs; seq++) begin
+      grant[seq] = granted_d < GlobalLimit;
+      if (request[seq] && grant[seq]) begin
+        granted_d = granted_d + 1'b1;
+      end
+    end
+  end
+
+  assign spent = |(request & ~grant);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+    end else if (start) begin
+      granted_q <= '0;
+    end else if (run) begin
+      granted_q <= granted_d;
+    end
+  end
+
+  // scan in rank order: a valid context ends the search unless a running one comes first
+  logic scan_open;
+
+  always_comb begin
+    ended     = 1'b1;
+    scan_open = 1'b1;
+    for (int unsigned seq = 0; seq < Seqs; seq++) begin
+      if (scan_open && (valid_q[seq] || !done[seq])) begin
+        scan_open = 1'b0;
+        ended     = valid_q[seq];
+      end
+    end
+  end
+
+  assign run = searching_q && !ended && !abandon;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      searching_q <= 1'b0;
+      end_q       <= 1'b0;
+      cycles_q    <= '0;
+    end else if (start) begin
+      searching_q <= 1'b1;
+      end_q       <= 1'b0;
+      cycles_q    <= '0;
+    end else begin
+      end_q <= searching_q && ended && !abandon;
+      if (searching_q && (ended || abandon)) begin
+        searching_q <= 1'b0;
+      end
+      if (run) begin
+        cycles_q <= cycles_q + 1'b1;
+      end
+    end
+  end
+
+endmodule
