@@ -253,8 +253,9 @@ of the output beat that closes it carries its tag and kind.
   strobe with ``sop_idx`` of W or more acts after the last symbol of its beat.
 
 A header whose last beat comes fewer than ``CW_MIN_CYCLES`` = 11 cycles after
-the last beat of the previous header that was taken for decoding is an
-overrun. It closes normally, is released as received, and its status has
+the last beat of the previous header that was not itself an overrun is an
+overrun. A header released with ``timeout`` because the decoder was busy still
+counts as the previous header. It closes normally, is released as received, and its status has
 ``overrun`` set. Payload codewords cannot overrun, because a profile has n of
 at least 11·W.
 

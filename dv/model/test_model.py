@@ -591,7 +591,7 @@ def test_reg_map(name):
     assert reg.read(regmap.PROF_NK) == (reset.n | reset.k << 16, False)
     assert reg.read(regmap.PROF_CTL) == (reset.t, False)
     assert reg.read(regmap.STATUS) == (0, False)
-    for address in (0x008, 0x00C, 0x011, 0x028, 0x050, 0x1000, 0x1FFC, 0x2000, 0x2FFC, 0x3000):
+    for address in (0x008, 0x00C, 0x011, 0x028, 0x050, 0x1FFC, 0x2FFC, 0x3000):
         assert reg.read(address) == (0, True)
         assert reg.write(address, 0xFFFFFFFF) is True
     assert reg.write(regmap.ID, 0) is False and reg.read(regmap.ID)[0] >> 16 == 0xC5EC

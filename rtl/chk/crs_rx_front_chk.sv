@@ -112,11 +112,6 @@ module crs_rx_front_chk
   a_start_on_beat :
   assert property (@(posedge clk) disable iff (!chk_live) (marks.sop || marks.rej) |-> marks.valid);
 
-  // header length is not defined until H banks exist
-  a_no_header_opens :
-  assert property (@(posedge clk) disable iff (!chk_live)
-      marks.sop |-> (marks.sop_kind == KIND_PAYLOAD));
-
   // open codeword as seen on the output rows
   logic         open_chk;
   crs_profile_t open_prof_chk;

@@ -29,6 +29,7 @@ module crs_soft_queue_chk
     input crs_kind_e  [QUEUE_DEPTH-1:0] kind_q,
     input logic                         hard_hold_valid_q,
     input logic                         hard_leave,
+    input logic       [            2:0] hard_fifo_count_q,
     input logic                         merge_hold_valid_q,
     input logic                         merge_leave,
     input logic                         merge_go,
@@ -96,8 +97,11 @@ module crs_soft_queue_chk
 
   // holding registers
   assert property (@(posedge clk) disable iff (!rst_n)
-      chien_queue_wr_valid_q |-> !hard_hold_valid_q || hard_leave)
-  else $error("hard write holding register overflow");
+      chien_queue_wr_valid_q |-> (hard_fifo_count_q < 3'd4) || hard_leave)
+  else $error("hard result fifo overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hard_leave |-> hard_hold_valid_q)
+  else $error("hard result fifo underflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       soft_queue_merge_valid_q |-> !merge_hold_valid_q || merge_leave)
@@ -138,6 +142,7 @@ bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
     .kind_q                  (kind_q),
     .hard_hold_valid_q       (hard_hold_valid_q),
     .hard_leave              (hard_leave),
+    .hard_fifo_count_q       (hard_fifo_count_q),
     .merge_hold_valid_q      (merge_hold_valid_q),
     .merge_leave             (merge_leave),
     .merge_go                (merge_go),

@@ -38,35 +38,46 @@ module crs_soft_queue
     output logic                   queue_out_fetch_timeout_q
 );
 
+  // The Forney pool finishes codewords with few roots sooner than their
+  // predecessors could be written, so hard results can arrive on consecutive
+  // cycles. Four entries cover the solver's own backlog of ended codewords.
+  localparam int unsigned HARD_FIFO_DEPTH = 4;
+  localparam int unsigned HARD_FIFO_PTR_W = 2;
+
   // entry state
-  logic       [QUEUE_DEPTH-1:0]            live_q;
-  logic       [QUEUE_DEPTH-1:0]            pending_q;
-  logic       [QUEUE_DEPTH-1:0]            merged_q;
-  logic       [QUEUE_DEPTH-1:0][ROW_W-1:0] start_row_q;
+  logic       [    QUEUE_DEPTH-1:0]             live_q;
+  logic       [    QUEUE_DEPTH-1:0]             pending_q;
+  logic       [    QUEUE_DEPTH-1:0]             merged_q;
+  logic       [    QUEUE_DEPTH-1:0][ ROW_W-1:0] start_row_q;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker only
-  crs_kind_e  [QUEUE_DEPTH-1:0]            kind_q;
+  crs_kind_e  [    QUEUE_DEPTH-1:0]             kind_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                                    alloc;
-  logic                                    hard_hold_valid_q;
-  logic       [     QIDX_W-1:0]            hard_hold_entry_q;
-  crs_desc_t                               hard_hold_desc_q;
-  logic                                    merge_hold_valid_q;
-  crs_merge_t                              merge_hold_q;
-  logic                                    fetch_valid_s1;
-  logic       [     QIDX_W-1:0]            fetch_entry_s1;
-  logic                                    hard_skip;
-  logic                                    hard_go;
-  logic                                    hard_leave;
-  logic                                    merge_dead;
-  logic                                    merge_go;
-  logic                                    merge_leave;
-  logic                                    hdr_hold_valid_q;
-  crs_merge_t                              hdr_hold_q;
-  logic                                    hdr_dead;
-  logic                                    hdr_go;
-  logic                                    hdr_leave;
+  logic                                         alloc;
+  logic                                         hard_hold_valid_q;
+  logic       [         QIDX_W-1:0]             hard_hold_entry_q;
+  crs_desc_t                                    hard_hold_desc_q;
+  logic       [HARD_FIFO_DEPTH-1:0][QIDX_W-1:0] hard_fifo_entry_q;
+  crs_desc_t  [HARD_FIFO_DEPTH-1:0]             hard_fifo_desc_q;
+  logic       [HARD_FIFO_PTR_W-1:0]             hard_fifo_wr_q;
+  logic       [HARD_FIFO_PTR_W-1:0]             hard_fifo_rd_q;
+  logic       [  HARD_FIFO_PTR_W:0]             hard_fifo_count_q;
+  logic                                         merge_hold_valid_q;
+  crs_merge_t                                   merge_hold_q;
+  logic                                         fetch_valid_s1;
+  logic       [         QIDX_W-1:0]             fetch_entry_s1;
+  logic                                         hard_skip;
+  logic                                         hard_go;
+  logic                                         hard_leave;
+  logic                                         merge_dead;
+  logic                                         merge_go;
+  logic                                         merge_leave;
+  logic                                         hdr_hold_valid_q;
+  crs_merge_t                                   hdr_hold_q;
+  logic                                         hdr_dead;
+  logic                                         hdr_go;
+  logic                                         hdr_leave;
 
   assign alloc = front_queue_marks_q.eop && !front_queue_marks_q.eop_overrun;
 
@@ -143,11 +154,9 @@ module crs_soft_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hard_hold_valid_q  <= 1'b0;
       merge_hold_valid_q <= 1'b0;
       hdr_hold_valid_q   <= 1'b0;
     end else begin
-      hard_hold_valid_q  <= chien_queue_wr_valid_q || (hard_hold_valid_q && !hard_leave);
       merge_hold_valid_q <= soft_queue_merge_valid_q || (merge_hold_valid_q && !merge_leave);
       hdr_hold_valid_q   <= hdr_queue_merge_valid_q || (hdr_hold_valid_q && !hdr_leave);
     end
@@ -159,12 +168,37 @@ module crs_soft_queue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (chien_queue_wr_valid_q) begin
-      hard_hold_entry_q <= chien_queue_wr_entry_q;
-      hard_hold_desc_q  <= chien_queue_wr_desc_q;
+  // hard result fifo
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_fifo_wr_q    <= '0;
+      hard_fifo_rd_q    <= '0;
+      hard_fifo_count_q <= '0;
+    end else begin
+      if (chien_queue_wr_valid_q) begin
+        hard_fifo_wr_q <= hard_fifo_wr_q + 1'b1;
+      end
+      if (hard_leave) begin
+        hard_fifo_rd_q <= hard_fifo_rd_q + 1'b1;
+      end
+      if (chien_queue_wr_valid_q && !hard_leave) begin
+        hard_fifo_count_q <= hard_fifo_count_q + 1'b1;
+      end else if (!chien_queue_wr_valid_q && hard_leave) begin
+        hard_fifo_count_q <= hard_fifo_count_q - 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (chien_queue_wr_valid_q) begin
+      hard_fifo_entry_q[hard_fifo_wr_q] <= chien_queue_wr_entry_q;
+      hard_fifo_desc_q[hard_fifo_wr_q]  <= chien_queue_wr_desc_q;
+    end
+  end
+
+  assign hard_hold_valid_q = (hard_fifo_count_q != '0);
+  assign hard_hold_entry_q = hard_fifo_entry_q[hard_fifo_rd_q];
+  assign hard_hold_desc_q  = hard_fifo_desc_q[hard_fifo_rd_q];
 
   always_ff @(posedge clk) begin
     if (soft_queue_merge_valid_q) begin
