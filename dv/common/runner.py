@@ -40,6 +40,12 @@ def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, t
     """Build (when stale) and run one cocotb module, failing on any failed test."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
+    if "CRS_BUILD_ROOT" in os.environ and Path(build_name).is_absolute():
+        # keep a redirected run out of the default tree
+        try:
+            build_dir = BUILD / Path(build_name).relative_to(ROOT / "build")
+        except ValueError:
+            build_dir = BUILD / Path(build_name).name
     args = [
         "--assert",
         "-Wno-fatal",
