@@ -7,7 +7,7 @@ import galois
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
-from common.runner import LARGE, ROOT, SMALL, run  # noqa: E402
+from common.runner import LARGE, ROOT, RTL_ROOT, SMALL, run  # noqa: E402
 
 CTX_W = 57
 OTHER_POLY = int(list(galois.primitive_polys(2, 8))[1])
@@ -23,14 +23,14 @@ CONFIGS = {
 }
 
 MUL_SOURCES = [
-    ROOT / "rtl/pkg/crs_pkg.sv",
-    ROOT / "rtl/pkg/crs_gf_pkg.sv",
-    ROOT / "rtl/common/crs_gf_mul.sv",
+    RTL_ROOT / "rtl/pkg/crs_pkg.sv",
+    RTL_ROOT / "rtl/pkg/crs_gf_pkg.sv",
+    RTL_ROOT / "rtl/common/crs_gf_mul.sv",
 ]
 
 BM_SOURCES = MUL_SOURCES + [
-    ROOT / "rtl/rx/crs_bm.sv",
-    ROOT / "rtl/chk/crs_bm_chk.sv",
+    RTL_ROOT / "rtl/rx/crs_bm.sv",
+    RTL_ROOT / "rtl/chk/crs_bm_chk.sv",
 ]
 
 

@@ -6,20 +6,20 @@ import galois
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
-from common.runner import LARGE, ROOT, SMALL, run  # noqa: E402
+from common.runner import LARGE, ROOT, RTL_ROOT, SMALL, run  # noqa: E402
 
 SOURCES = [
-    ROOT / "rtl/pkg/crs_pkg.sv",
-    ROOT / "rtl/pkg/crs_gf_pkg.sv",
-    ROOT / "rtl/common/crs_gf_inv.sv",
-    ROOT / "rtl/rx/crs_chien_replay.sv",
-    ROOT / "rtl/rx/crs_chien_start.sv",
-    ROOT / "rtl/rx/crs_chien_lane.sv",
-    ROOT / "rtl/rx/crs_chien_compact.sv",
-    ROOT / "rtl/rx/crs_chien_roots.sv",
-    ROOT / "rtl/rx/crs_chien_desc.sv",
-    ROOT / "rtl/rx/crs_chien_forney.sv",
-    ROOT / "rtl/chk/crs_chien_forney_chk.sv",
+    RTL_ROOT / "rtl/pkg/crs_pkg.sv",
+    RTL_ROOT / "rtl/pkg/crs_gf_pkg.sv",
+    RTL_ROOT / "rtl/common/crs_gf_inv.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_replay.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_start.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_lane.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_compact.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_roots.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_desc.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_forney.sv",
+    RTL_ROOT / "rtl/chk/crs_chien_forney_chk.sv",
 ]
 
 NAMES = ("GF_M", "BEAT_SYMS", "N_MAX", "GF_POLY", "FCR")

@@ -9,7 +9,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 sys.path.insert(0, str(HERE))
 
-from common.runner import ROOT, run  # noqa: E402
+from common.runner import ROOT, RTL_ROOT, run  # noqa: E402
 
 BUILD_DIR = ROOT / "build" / "out" / "delay_buffer"
 
@@ -24,10 +24,10 @@ VARIANTS = {
 def test_delay_buffer(variant):
     config = VARIANTS[variant]
     sources = [
-        ROOT / "rtl" / "pkg" / "crs_pkg.sv",
-        ROOT / "rtl" / "ram" / "crs_ram_sp.sv",
-        ROOT / "rtl" / "rx" / "crs_delay_buffer.sv",
-        ROOT / "rtl" / "chk" / "crs_delay_buffer_chk.sv",
+        RTL_ROOT / "rtl" / "pkg" / "crs_pkg.sv",
+        RTL_ROOT / "rtl" / "ram" / "crs_ram_sp.sv",
+        RTL_ROOT / "rtl" / "rx" / "crs_delay_buffer.sv",
+        RTL_ROOT / "rtl" / "chk" / "crs_delay_buffer_chk.sv",
     ]
     build_args = []
     if config["macros"]:

@@ -616,10 +616,10 @@ def test_rx_front(build):
     root = runner.ROOT
     params = BUILDS[build]
     sources = [
-        root / "rtl/pkg/crs_pkg.sv",
-        root / "rtl/pkg/crs_gf_pkg.sv",
-        root / "rtl/rx/crs_rx_front.sv",
-        root / "rtl/chk/crs_rx_front_chk.sv",
+        runner.rtl("rtl/pkg/crs_pkg.sv"),
+        runner.rtl("rtl/pkg/crs_gf_pkg.sv"),
+        runner.rtl("rtl/rx/crs_rx_front.sv"),
+        runner.rtl("rtl/chk/crs_rx_front_chk.sv"),
     ]
     runner.run(
         toplevel="crs_rx_front",

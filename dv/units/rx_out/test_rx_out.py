@@ -9,7 +9,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 sys.path.insert(0, str(HERE))
 
-from common.runner import ROOT, run  # noqa: E402
+from common.runner import ROOT, RTL_ROOT, run  # noqa: E402
 
 BUILD_DIR = ROOT / "build" / "out" / "rx_out"
 
@@ -23,9 +23,9 @@ VARIANTS = {
 def test_rx_out(variant):
     params = VARIANTS[variant]
     sources = [
-        ROOT / "rtl" / "pkg" / "crs_pkg.sv",
-        ROOT / "rtl" / "rx" / "crs_rx_out.sv",
-        ROOT / "rtl" / "chk" / "crs_rx_out_chk.sv",
+        RTL_ROOT / "rtl" / "pkg" / "crs_pkg.sv",
+        RTL_ROOT / "rtl" / "rx" / "crs_rx_out.sv",
+        RTL_ROOT / "rtl" / "chk" / "crs_rx_out_chk.sv",
     ]
     env = {f"CRS_{name}": str(value) for name, value in params.items()}
     run("crs_rx_out", "rx_out_tb", HERE, sources, str(BUILD_DIR / variant), parameters=params,

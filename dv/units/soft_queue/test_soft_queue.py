@@ -9,7 +9,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 sys.path.insert(0, str(HERE))
 
-from common.runner import ROOT, run  # noqa: E402
+from common.runner import ROOT, RTL_ROOT, run  # noqa: E402
 
 BUILD_DIR = ROOT / "build" / "out" / "soft_queue"
 
@@ -17,10 +17,10 @@ BUILD_DIR = ROOT / "build" / "out" / "soft_queue"
 @pytest.mark.parametrize("macros", [False, True], ids=["behavioural", "macros"])
 def test_soft_queue(macros):
     sources = [
-        ROOT / "rtl" / "pkg" / "crs_pkg.sv",
-        ROOT / "rtl" / "ram" / "crs_ram_sp.sv",
-        ROOT / "rtl" / "rx" / "crs_soft_queue.sv",
-        ROOT / "rtl" / "chk" / "crs_soft_queue_chk.sv",
+        RTL_ROOT / "rtl" / "pkg" / "crs_pkg.sv",
+        RTL_ROOT / "rtl" / "ram" / "crs_ram_sp.sv",
+        RTL_ROOT / "rtl" / "rx" / "crs_soft_queue.sv",
+        RTL_ROOT / "rtl" / "chk" / "crs_soft_queue_chk.sv",
     ]
     build_args = []
     if macros:
