@@ -38,7 +38,8 @@ CONTROL_WORDS = re.compile(
     r"valid|ready|sop|eop|abort|rej|state|count|cnt|ptr|live|pend|lock|"
     r"fetch|alloc|commit|idle|open|busy|full|empty|enable|_en\b|stall|fail")
 SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|import|module|end|"
-                  r"typedef|assert|assume|cover|\)|\(|`)")
+                  r"typedef|assert|assume|cover|\)|\(|`|for\b|if \(!rst_n\)|"
+                  r"if \(!rst_edge_n\))")
 
 
 def rhs(line):

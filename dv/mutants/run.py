@@ -1,14 +1,16 @@
 """Apply each mutant of the table to a copy of the RTL and run its catching test.
 
-Usage: python3 run.py [ID ...]
+Usage: python3 run.py [-j JOBS] [ID ...]
 
 A mutant is killed when its test fails, including by the cycle watchdog. A copy
 that does not build, or a line whose text no longer matches, is reported as
 such and is never counted as killed.
 """
 
+import argparse
 import os
 import shutil
+from concurrent.futures import ThreadPoolExecutor
 import subprocess
 import sys
 from pathlib import Path
@@ -46,43 +48,50 @@ def build_ok(tree):
     return result.returncode == 0
 
 
+def judge(row, waived):
+    ident = row["id"]
+    tree = WORK / ident
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    if not apply(row, tree):
+        return ident, "line gone"
+    if not build_ok(tree):
+        return ident, "does not build"
+    env = dict(os.environ, CRS_RTL_ROOT=str(tree), CRS_BUILD_ROOT=str(tree / "sim"))
+    test = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+                           row["test"]], cwd=ROOT, env=env, capture_output=True, text=True)
+    (tree / "test.log").write_text(test.stdout + test.stderr)
+    if test.returncode == 0:
+        if ident in waived:
+            return ident, "survived, waived: " + waived[ident]
+        return ident, "survived"
+    if "error: not found" in test.stdout + test.stderr or test.returncode in (4, 5):
+        return ident, "test did not run"
+    return ident, "killed"
+
+
 def main():
-    wanted = set(sys.argv[1:])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=1)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    wanted = set(args.ids)
     waived = {}
     if WAIVED.exists():
         for line in WAIVED.read_text().splitlines()[1:]:
             if line.strip():
                 ident, reason = line.split("\t", 1)
                 waived[ident] = reason
-    summary = []
-    for row in rows():
-        ident = row["id"]
-        if wanted and ident not in wanted:
-            continue
-        tree = WORK / ident
-        shutil.rmtree(tree, ignore_errors=True)
-        tree.mkdir(parents=True)
-        shutil.copytree(ROOT / "rtl", tree / "rtl")
-        if not apply(row, tree):
-            summary.append((ident, "line gone"))
-            continue
-        if not build_ok(tree):
-            summary.append((ident, "does not build"))
-            continue
-        env = dict(os.environ, CRS_RTL_ROOT=str(tree), CRS_BUILD_ROOT=str(tree / "sim"))
-        test = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", row["test"]],
-                              cwd=ROOT, env=env, capture_output=True, text=True)
-        verdict = "killed" if test.returncode != 0 else "survived"
-        if verdict == "survived" and ident in waived:
-            verdict = "survived, waived: " + waived[ident]
-        summary.append((ident, verdict))
-        print(ident, verdict, flush=True)
+    chosen = [row for row in rows() if not wanted or row["id"] in wanted]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        summary = list(pool.map(lambda row: judge(row, waived), chosen))
+    for ident, verdict in summary:
+        print(ident, verdict)
     killed = sum(1 for _, v in summary if v == "killed")
     waived_count = sum(1 for _, v in summary if v.startswith("survived, waived"))
-    bad = [(i, v) for i, v in summary if v not in ("killed",) and not v.startswith("survived, waived")]
-    print(f"mutants: {killed} killed, {waived_count} waived, {len(bad)} other")
-    for ident, verdict in bad:
-        print(f"  {ident}: {verdict}")
+    bad = [(i, v) for i, v in summary if v != "killed" and not v.startswith("survived, waived")]
+    print(f"mutants: {killed} killed, {waived_count} waived, {len(bad)} other, of {len(summary)}")
     sys.exit(1 if bad else 0)
 
 
