@@ -401,7 +401,8 @@ profile:
   strobe is accepted at edge c + 1 or later, where the commit's APB access
   completes at edge c; on the transmit side, the message whose first symbol is
   accepted at edge c + 1 or later;
-* or, while no codeword is open, within two cycles of the commit.
+* or as soon as no codeword is open: within two cycles of the commit when
+  none is open, otherwise when the open codeword ends or is aborted.
 
 A codeword keeps its profile from its start to its release, whatever commits
 follow. The profile tag of every codeword appears at its start and end in

@@ -1,5 +1,6 @@
-from . import channel, pcs
+from . import channel, chase, pcs
 from .build import CW_GAP_MAX, CW_MIN_CYCLES, LATENCY, PAR_MAX, Build
+from .chase import Candidate, ChaseResult, chase_decode
 from .profile import Profile
 from .regs import RegModel
 from .rs import DecodeResult, RsCode
@@ -14,4 +15,5 @@ __all__ = [
     "pack_rx_tuser", "unpack_rx_tuser", "pack_tx_tuser", "unpack_tx_tuser", "pack_rx_in_tuser",
     "unpack_rx_in_tuser", "pack_rx_tdata", "unpack_rx_tdata", "pack_symbols", "unpack_symbols",
     "channel", "pcs", "CW_GAP_MAX", "CW_MIN_CYCLES", "LATENCY", "PAR_MAX",
+    "chase", "chase_decode", "ChaseResult", "Candidate",
 ]

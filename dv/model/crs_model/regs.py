@@ -1,5 +1,8 @@
+from dataclasses import replace
+
 from .build import PAR_MAX
-from .profile import Profile
+from .profile import HBANK_NONE, Profile
+from .rx_header import BANKS, CTRL, WINDOW, BankRegisters, offset_in_map
 
 ID = 0x000
 BUILD = 0x004
@@ -32,6 +35,9 @@ IRQ_TIMEOUT = 1 << 1
 IRQ_FRAMING = 1 << 2
 IRQ_OVERRUN = 1 << 3
 
+HBANK_BASE = (0x1000, 0x2000)
+STATUS_BANK_VALID = 18
+
 DIRECTIONS = ("rx", "tx")
 
 
@@ -49,6 +55,7 @@ class RegModel:
     def __init__(self, build):
         self.build = build
         self._models = {}
+        self.banks = [BankRegisters() for _ in range(BANKS)]
         self.reset()
 
     def reset(self, datapath=True):
@@ -69,10 +76,19 @@ class RegModel:
             self._pending = {d: reset_profile for d in DIRECTIONS}
         self.last_commit = None
 
+        # bank contents survive presetn, the valid bits do not
+        for index, bank in enumerate(self.banks):
+            if bank.valid:
+                bank.valid = False
+                self._announce(index)
+
     # datapath view
     def attach(self, direction, model):
         """Take STATUS current tag and pending bit from a datapath model (RxModel or TxModel)."""
         self._models[direction] = model
+        if direction == "rx":
+            for index in range(BANKS):
+                self._announce(index)
 
     def adopt(self, direction):
         if self._pending[direction] is not None:
@@ -103,6 +119,10 @@ class RegModel:
         """Returns (data, pslverr). Releases at `edge` itself are not yet seen."""
         self.flush(edge)
         addr &= 0x3FFF
+        bank = self._bank_of(addr)
+        if bank is not None:
+            offset = addr - HBANK_BASE[bank]
+            return (self.banks[bank].read(offset), False) if offset_in_map(offset) else (0, True)
         if addr not in REGISTERS:
             return 0, True
         build = self.build
@@ -118,6 +138,8 @@ class RegModel:
             value = self.current("rx").tag & 0xFF | (self.current("tx").tag & 0xFF) << 8
             value |= int(self.pending("rx") is not None) << 16
             value |= int(self.pending("tx") is not None) << 17
+            for index, bank in enumerate(self.banks):
+                value |= int(bank.valid) << (STATUS_BANK_VALID + index)
             return value, False
         if addr == IRQ_STATUS:
             return self.irq_status, False
@@ -131,6 +153,10 @@ class RegModel:
         """Returns pslverr. A clear at `edge` acts before releases at the same edge."""
         self.flush(edge)
         addr &= 0x3FFF
+        bank = self._bank_of(addr)
+        if bank is not None:
+            offset = addr - HBANK_BASE[bank]
+            return self._bank_write(bank, offset, data & 0xFFFF_FFFF, strobe_mask(strb), edge)
         if addr not in REGISTERS:
             return True
         mask = strobe_mask(strb)
@@ -157,7 +183,9 @@ class RegModel:
         if not directions:
             return False
         profile = self.shadow()
-        if not profile.check(self.build):
+        if not replace(profile, hbank=HBANK_NONE).check(self.build):
+            return True
+        if profile.hbank != HBANK_NONE and not self.bank_valid(profile.hbank - 1):
             return True
         for bit, direction in enumerate(DIRECTIONS):
             if directions >> bit & 1:
@@ -165,6 +193,67 @@ class RegModel:
                 self._pending[direction] = profile
         self.last_commit = (directions, profile)
         return False
+
+    # h banks
+    @staticmethod
+    def _bank_of(addr):
+        for index, base in enumerate(HBANK_BASE):
+            if base <= addr < base + WINDOW:
+                return index
+        return None
+
+    def bank_valid(self, index):
+        return 0 <= index < BANKS and self.banks[index].valid
+
+    def bank_in_use(self, index, edge=None):
+        """The receive side's committed, current or pending profile names the bank, or a header
+        that names it is between its strobe and the end of its decode."""
+        model = self._models.get("rx")
+        if model is not None and edge is not None:
+            model.finish(edge - 1)
+        named = index + 1
+        profiles = (self._committed["rx"], self.current("rx"), self.pending("rx"))
+        if any(profile is not None and profile.hbank == named for profile in profiles):
+            return True
+        headers = getattr(model, "headers", None)
+        if headers is None:
+            return False
+        if edge is None:
+            edge = model._time if model._time is not None else 0
+        return headers.in_use(index, edge)
+
+    def _bank_write(self, index, offset, data, mask, edge):
+        bank = self.banks[index]
+        if not offset_in_map(offset) or self.bank_in_use(index, edge):
+            return True
+        if offset != CTRL:
+            if bank.valid:
+                return True
+            bank.store(offset, data, mask)
+            return False
+        if not mask & 1:
+            return False
+        if not data & 1:
+            if bank.valid:
+                bank.valid = False
+                self._announce(index, edge)
+            return False
+        if bank.descriptor().check():
+            return True
+        if not bank.valid:
+            bank.valid = True
+            self._announce(index, edge)
+        return False
+
+    def _announce(self, index, edge=None):
+        model = self._models.get("rx")
+        if model is None or not hasattr(model, "set_bank"):
+            return
+        bank = self.banks[index]
+        if bank.valid:
+            model.set_bank(index, bank.descriptor(), bank.row_values(), True, edge)
+        else:
+            model.set_bank(index, None, None, False, edge)
 
     # release side
     def release(self, out):

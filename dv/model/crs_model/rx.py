@@ -2,7 +2,9 @@ import bisect
 from dataclasses import dataclass
 
 from .build import CW_GAP_MAX, LATENCY
+from .chase import chase_decode
 from .rs import RsCode
+from .rx_header import HeaderSide
 from .tuser import rx_tuser_zero
 
 KIND_PAYLOAD = 0
@@ -35,6 +37,8 @@ class _Codeword:
         self.released = None
         self.positions = []
         self.soft_due = False
+        self.length = profile.n
+        self.chase = None
 
     def report(self):
         return dict(tag=self.profile.tag, kind=self.kind, profile=self.profile,
@@ -43,15 +47,21 @@ class _Codeword:
                     received=list(self.received), levels=list(self.levels),
                     released=list(self.released if self.released is not None else self.received),
                     positions=list(self.positions), soft_due=self.soft_due, gaps=self.gaps,
+                    chase=self.chase,
                     release_edge=None if self.end_edge is None else self.end_edge + LATENCY,
                     **self.status)
 
 
 class RxModel:
-    """Receive framing, profile adoption and hard decoding, one call per accepted beat."""
+    """Receive framing, profile adoption, hard and Chase decoding, one call per accepted beat.
 
-    def __init__(self, build, current_profile, last_committed=None):
+    With soft_timeouts_allowed, check_release also accepts a timeout release of a codeword that
+    was given to the Chase engine, for traffic outside the engine's guaranteed window.
+    """
+
+    def __init__(self, build, current_profile, last_committed=None, soft_timeouts_allowed=False):
         self.build = build
+        self.soft_timeouts_allowed = soft_timeouts_allowed
         self._current = current_profile
         self._pending = None
         self.last_committed = last_committed if last_committed is not None else current_profile
@@ -62,6 +72,7 @@ class RxModel:
         self._codewords = []
         self._rejected = []
         self._codes = {}
+        self.headers = HeaderSide(build)
 
     # profile state
     @property
@@ -84,6 +95,10 @@ class RxModel:
             raise ValueError(f"commit at edge {edge} is behind the model at edge {self._time}")
         edges = [c for c, _ in self._commits]
         self._commits.insert(bisect.bisect_right(edges, edge), (edge, profile))
+
+    def set_bank(self, index, descriptor, rows, valid, edge=None):
+        """H bank state for header strobes after `edge`, by default after the last beat seen."""
+        self.headers.set_bank(index, descriptor, rows, valid, self._time if edge is None else edge)
 
     # input
     def beat(self, edge, hard, levels, sop=False, sop_idx=0, kind=0):
@@ -121,13 +136,14 @@ class RxModel:
         tuser["sop_kind"] = kind
         tuser["sop_tag"] = profile.tag
 
-        # no H bank is valid in this release, so every header strobe is rejected
-        if kind == KIND_HEADER or sop_idx >= w:
+        if sop_idx >= w or (kind == KIND_HEADER and not self.headers.accepts(profile, sop_idx, edge)):
             tuser["rej"] = 1
             self._rejected.append(dict(edge=edge, sop_idx=sop_idx, kind=kind, tag=profile.tag))
             return
         tuser["sop"] = 1
         self._open = _Codeword(profile, kind, sop_idx, edge)
+        if kind == KIND_HEADER:
+            self.headers.open(self._open, edge)
         self._codewords.append(self._open)
         self._consume(out, levels, sop_idx, w, edge)
 
@@ -146,6 +162,7 @@ class RxModel:
             self._open = None
         self._current = self.last_committed
         self._pending = None
+        self.headers.reset(edge)
         self._time = edge if self._time is None else max(self._time, edge)
 
     # output
@@ -157,6 +174,26 @@ class RxModel:
 
     def rejected(self):
         return [dict(r) for r in self._rejected]
+
+    def check_release(self, report, word, status):
+        """Problems of a seen release of a decoded codeword, none when it is accepted."""
+        fields = ("corr_cnt", "uncorr", "rescued", "timeout")
+        expected = {name: report[name] for name in fields}
+        seen = {name: status.get(name, 0) for name in fields}
+        if self.soft_timeouts_allowed and report["chase"] is not None and seen["timeout"]:
+            expected = dict(corr_cnt=0, uncorr=1, rescued=0, timeout=1)
+            released = report["received"]
+        else:
+            released = report["released"]
+        problems = [f"{name} {seen[name]}, expected {expected[name]}" for name in fields
+                    if seen[name] != expected[name]]
+        wrong = [j for j, (a, b) in enumerate(zip(word, released)) if a != b]
+        if len(word) != len(released):
+            problems.append(f"{len(word)} symbols seen, {len(released)} expected")
+        elif wrong:
+            problems.append(f"{len(wrong)} symbols differ, first at {wrong[0]}: 0x{word[wrong[0]]:x}, "
+                            f"expected 0x{released[wrong[0]]:x}")
+        return problems
 
     # internals
     def _code(self, profile):
@@ -217,18 +254,26 @@ class RxModel:
         cw.end_edge = edge
         cw.released = list(cw.received)
         self._open = None
+        self._adopt()
 
     def _consume(self, out, levels, start, stop, edge):
         cw = self._open
         m = self.build.m
-        take = min(stop - start, cw.profile.n - len(cw.received))
+        take = min(stop - start, cw.length - len(cw.received))
         if take <= 0:
             return
         cw.received.extend(out.data[start:start + take])
         cw.levels.extend(levels[start * m:(start + take) * m])
         cw.segments.append((out, start, take))
-        if len(cw.received) == cw.profile.n:
+        if len(cw.received) == cw.length and cw.kind == KIND_HEADER:
+            self.headers.close(cw, out, start + take - 1, edge)
+            self._open = None
+        elif len(cw.received) == cw.length:
             self._close(out, start + take - 1, edge)
+
+        # a pending profile becomes current as soon as nothing is open
+        if self._open is None:
+            self._adopt()
 
     def _close(self, out, eop_idx, edge):
         cw = self._open
@@ -242,11 +287,17 @@ class RxModel:
         cw.positions = result.positions
         cw.released = result.word if result.ok else list(cw.received)
 
-        # assumption: soft decoding is only due when hard decoding fails, and its outcome is not modelled
+        # soft_due does not look at eta, the Chase engine only runs when eta is above zero
         cw.soft_due = bool(profile.soft_en) and not result.ok
+        if cw.soft_due and profile.eta:
+            cw.chase = chase_decode(self._code(profile), cw.received, cw.levels, profile.eta)
+            if cw.chase.ok:
+                cw.status.update(corr_cnt=cw.chase.changed, uncorr=0, rescued=1)
+                cw.positions = cw.chase.positions
+                cw.released = cw.chase.word
 
         # corrections go back into the beats in place
-        if result.changed:
+        if cw.status["corr_cnt"]:
             offset = 0
             for beat, start, take in cw.segments:
                 beat.data[start:start + take] = cw.released[offset:offset + take]

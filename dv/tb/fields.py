@@ -1,0 +1,87 @@
+RX_OUT_FIELDS = [
+    ("nodata", 0, 1),
+    ("sop", 1, 1),
+    ("rej", 2, 1),
+    ("sop_idx", 3, 6),
+    ("sop_kind", 9, 1),
+    ("sop_tag", 10, 8),
+    ("abort", 18, 1),
+    ("abort_kind", 19, 1),
+    ("abort_tag", 20, 8),
+    ("eop", 28, 1),
+    ("eop_idx", 29, 6),
+    ("eop_kind", 35, 1),
+    ("eop_tag", 36, 8),
+    ("corr_cnt", 44, 9),
+    ("uncorr", 53, 1),
+    ("rescued", 54, 1),
+    ("timeout", 55, 1),
+    ("lowconf", 56, 1),
+    ("overrun", 57, 1),
+]
+
+TX_OUT_FIELDS = [
+    ("sop", 0, 1),
+    ("sop_idx", 1, 6),
+    ("tag", 7, 8),
+]
+
+LEVEL_W = 3
+
+
+def unpack_fields(value, fields):
+    return {name: (value >> low) & ((1 << width) - 1) for name, low, width in fields}
+
+
+def pack_fields(values, fields):
+    word = 0
+    for name, low, width in fields:
+        word |= (int(values.get(name, 0)) & ((1 << width) - 1)) << low
+    return word
+
+
+def rx_out_user(value):
+    return unpack_fields(value, RX_OUT_FIELDS)
+
+
+def tx_out_user(value):
+    return unpack_fields(value, TX_OUT_FIELDS)
+
+
+def rx_in_user(sop, sop_idx, kind):
+    return (sop & 1) | (sop_idx & 0x3F) << 1 | (kind & 1) << 7
+
+
+def pack_symbols(symbols, m):
+    word = 0
+    for j, symbol in enumerate(symbols):
+        word |= int(symbol) << (j * m)
+    return word
+
+
+def unpack_symbols(word, m, count):
+    mask = (1 << m) - 1
+    return [(word >> (j * m)) & mask for j in range(count)]
+
+
+def confident_levels(symbol, m):
+    """Levels 0 and 7 carry confidence 3 for a zero and a one bit."""
+    return [7 if (symbol >> i) & 1 else 0 for i in range(m)]
+
+
+def flat_levels(levels, hard, m):
+    """Per-bit levels of a beat as a flat list, symbol-major."""
+    if levels is None:
+        return [lv for symbol in hard for lv in confident_levels(symbol, m)]
+    if len(levels) == len(hard) and not isinstance(levels[0], int):
+        return [int(lv) for per_symbol in levels for lv in per_symbol]
+    return [int(lv) for lv in levels]
+
+
+def pack_rx_data(hard, levels, m):
+    """s_axis_rx_tdata: hard symbols low, then one 3-bit level per bit."""
+    width = len(hard) * m
+    word = pack_symbols(hard, m)
+    for position, level in enumerate(flat_levels(levels, hard, m)):
+        word |= (level & 7) << (width + LEVEL_W * position)
+    return word

@@ -1,0 +1,83 @@
+class RxStream:
+    """Beats are dicts of hard symbols, per-bit levels and the start strobe; None is an idle cycle."""
+
+    def __init__(self, w, m, rng):
+        self.w = w
+        self.m = m
+        self.rng = rng
+        self.entries = []
+        self.beat = None
+        self.pos = 0
+
+    def _open(self):
+        if self.beat is None:
+            self.beat = dict(hard=[0] * self.w, levels=[None] * self.w, sop=0, sop_idx=0, kind=0)
+            self.pos = 0
+        return self.beat
+
+    def _close(self):
+        levels = self.beat["levels"]
+        if all(lv is None for lv in levels):
+            self.beat["levels"] = None
+        else:
+            self.beat["levels"] = [lv if lv is not None else _confident(s, self.m)
+                                   for s, lv in zip(self.beat["hard"], levels)]
+        self.entries.append(self.beat)
+        self.beat = None
+        self.pos = 0
+
+    @property
+    def position(self):
+        """Symbol index in the beat being filled."""
+        return self.pos if self.beat is not None else 0
+
+    def strobe(self, kind=0, sop_idx=None):
+        """Mark a start strobe at the current symbol, or a raw index for rejected strobes."""
+        beat = self._open()
+        beat["sop"] = 1
+        beat["sop_idx"] = self.pos if sop_idx is None else sop_idx
+        beat["kind"] = kind
+
+    def put(self, symbols, levels=None, gaps=None):
+        """Append symbols; gaps maps a count of closed beats to idle cycles inserted there."""
+        closed = 0
+        for index, symbol in enumerate(symbols):
+            beat = self._open()
+            beat["hard"][self.pos] = int(symbol)
+            beat["levels"][self.pos] = None if levels is None else levels[index]
+            self.pos += 1
+            if self.pos == self.w:
+                self._close()
+                closed += 1
+                if gaps and index + 1 < len(symbols) and gaps.get(closed):
+                    self.entries.extend([None] * gaps[closed])
+
+    def fill(self, count=None):
+        """Filler symbols outside every codeword, to the end of the beat by default."""
+        if count is None:
+            if self.beat is None:
+                return
+            count = self.w - self.pos
+        self.put([self.rng.randrange(1 << self.m) for _ in range(count)])
+
+    def codeword(self, symbols, levels=None, kind=0, gaps=None):
+        self.strobe(kind)
+        self.put(symbols, levels, gaps)
+
+    def idle(self, count):
+        if self.beat is not None:
+            raise ValueError("idle cycles must fall between beats")
+        self.entries.extend([None] * count)
+
+    def cycles(self):
+        if self.beat is not None:
+            self.fill()
+        return list(self.entries)
+
+    def beats_so_far(self):
+        """Entries so far plus the open beat, for planning strobe edges."""
+        return len(self.entries)
+
+
+def _confident(symbol, m):
+    return [7 if (symbol >> i) & 1 else 0 for i in range(m)]

@@ -1,0 +1,83 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parent
+
+# cocotb hands this process's sys.path to the simulator, so the bench and the model go on it here
+for path in (DV / "model", DV, HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+from common import runner  # noqa: E402
+
+# assertion rewriting of galois breaks its numba kernels, so only the test modules are rewritten
+ENV = {"COCOTB_REWRITE_ASSERTION_FILES": "top_*.py"}
+
+BUILDS = {
+    "large": dict(runner.LARGE, RESET_N=544, RESET_K=514, RESET_TAG=0),
+    "small": dict(runner.SMALL, RESET_N=255, RESET_K=223, RESET_TAG=0),
+}
+
+
+def sources():
+    paths = runner.filelist("rtl/crs_rsfec.f") + runner.filelist("rtl/crs_rsfec_chk.f")
+    paths += sorted((DV / "models").glob("*.sv"))
+    return paths
+
+
+def run(build, module, testcase, seed=1):
+    runner.run("crs_rsfec_top", module, HERE, sources(), f"top_{build}", parameters=BUILDS[build],
+               testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build})
+
+
+def test_large_line_rate():
+    run("large", "top_rx", "line_rate")
+
+
+def test_large_errors():
+    run("large", "top_rx", "random_errors,miscorrection,soft_rescue")
+
+
+def test_large_split_switch():
+    run("large", "top_rx", "split_switch")
+
+
+def test_large_framing():
+    run("large", "top_rx", "framing")
+
+
+def test_large_idle():
+    run("large", "top_rx", "idle_gaps")
+
+
+def test_large_resets():
+    run("large", "top_control", "resets_rst_n,resets_presetn")
+
+
+def test_large_commit_rules():
+    run("large", "top_control", "commit_rules")
+
+
+def test_large_commit_latency():
+    run("large", "top_control", "commit_latency")
+
+
+def test_large_registers():
+    run("large", "top_control", "registers")
+
+
+def test_large_tx():
+    run("large", "top_tx", "transmit,loopback")
+
+
+def test_small_errors():
+    run("small", "top_rx", "random_errors,miscorrection,soft_rescue")
+
+
+def test_small_framing():
+    run("small", "top_rx", "framing,idle_gaps")
+
+
+def test_small_tx():
+    run("small", "top_tx", "transmit,loopback")

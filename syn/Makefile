@@ -1,0 +1,42 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+UNITS ?= crs_rx_front crs_syndrome crs_bm crs_chien_forney crs_delay_buffer crs_soft_queue \
+  crs_rx_out crs_encoder crs_regs
+NUM_CORES ?= 4
+WORK_HOME ?= $(abspath $(CURDIR)/../build/syn)
+
+ifeq ($(strip $(FLOW_HOME)),)
+$(error FLOW_HOME must point to the flow directory of OpenROAD-flow-scripts)
+endif
+
+# The flow builds 1_2_yosys.v and 1_2_yosys.sdc in one rule, so a parallel
+# make would run synthesis twice for a unit. Units run side by side with -j,
+# each flow run is kept serial.
+ORFS = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK_HOME) NUM_CORES=$(NUM_CORES)
+
+# Yosys's abc can hang on a long TMPDIR, so the system default is used.
+unexport TMPDIR
+
+.PHONY: synth summary clean $(addprefix unit-,$(UNITS))
+
+synth: $(addprefix unit-,$(UNITS))
+	@$(MAKE) --no-print-directory summary
+
+# one unit
+$(addprefix unit-,$(UNITS)): unit-%:
+	@mkdir -p $(WORK_HOME)
+	@echo "synth $*"
+	@rm -f $(WORK_HOME)/reports/asap7/crs_rsfec/$*/synth_summary.txt
+	@$(ORFS) DESIGN_NAME=$* clean_synth > $(WORK_HOME)/$*.log 2>&1
+	@( $(ORFS) DESIGN_NAME=$* synth && \
+	   $(ORFS) DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=1_3_sta ) \
+	   >> $(WORK_HOME)/$*.log 2>&1 || echo "synth $* failed, see $(WORK_HOME)/$*.log"
+
+# results table
+summary:
+	@./summary.sh $(WORK_HOME) $(UNITS) | tee $(WORK_HOME)/summary.txt
+
+clean:
+	rm -rf $(WORK_HOME)

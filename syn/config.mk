@@ -1,0 +1,50 @@
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= crs_rsfec_top
+export DESIGN_NICKNAME = crs_rsfec
+export FLOW_VARIANT = $(DESIGN_NAME)
+export WORK_HOME ?= $(REPO_DIR)/build/syn
+
+# sources
+# A file named in the list but not yet written is skipped, so a unit that
+# needs it fails at elaboration with an unknown module instead of the whole list.
+RTL_LIST ?= $(REPO_DIR)/rtl/crs_rsfec.f
+export VERILOG_FILES = $(wildcard $(addprefix $(REPO_DIR)/,$(filter %.sv %.v,$(file < $(RTL_LIST)))))
+export VERILOG_DEFINES = -D CRS_ASAP7_MACROS
+export SDC_FILE = $(SYN_DIR)/crs_rsfec.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# large build, per top
+PARAMS_crs_rsfec_top = GF_M 10 BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_POLY 1033 FCR 1 RESET_N 544 RESET_K 514
+PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10
+PARAMS_crs_rx_front = GF_M 10 BEAT_SYMS 48 N_MAX 1023
+PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 48 PAR 32 GF_POLY 1033 FCR 1 CTX_W 57
+PARAMS_crs_bm = GF_M 10 GF_POLY 1033 PAR 32 STAGES 3 ITER_PER_STAGE 11 CTX_W 57
+PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 48 N_MAX 1023 GF_POLY 1033 FCR 1
+PARAMS_crs_delay_buffer = GF_M 10 BEAT_SYMS 48 LATENCY 1012
+PARAMS_crs_soft_queue =
+PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 48
+PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 48 N_MAX 1023 GF_POLY 1033 FCR 1
+PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 48 ETA_MAX 5
+PARAMS_crs_chase = GF_M 10 BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_POLY 1033 FCR 1
+export VERILOG_TOP_PARAMS = $(PARAMS_$(DESIGN_NAME))
+
+# memory macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform adder map is cleared because it instantiates half-adder
+# cells that the platform lists as dont_use.
+export ADDER_MAP_FILE :=

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+work_home=$1
+shift
+status=0
+
+printf '%-18s %8s %10s %6s %8s %8s %8s %6s %7s %7s\n' \
+  unit cells 'area um2' macros 'wns ps' 'r2r ps' 'tns ps' fails 'flow s' 'peak MB'
+
+for unit in "$@"; do
+  reports=$work_home/reports/asap7/crs_rsfec/$unit
+  logs=$work_home/logs/asap7/crs_rsfec/$unit
+  if [[ ! -f $reports/synth_summary.txt ]]; then
+    printf '%-18s %8s\n' "$unit" failed
+    status=1
+    continue
+  fi
+
+  read -r cells area macros < <(awk '
+    / cells$/ { cells = $1 }
+    /fakeram7_256x256$/ { macros += $1 }
+    /Chip area for module/ { area = $NF }
+    END { print cells, area, macros + 0 }' "$reports/synth_stat.txt")
+  read -r _ wns _ tns _ fails _ reg2reg _ < "$reports/synth_summary.txt"
+
+  # elapsed time and peak memory that the flow's time wrapper logs
+  read -r seconds peak < <(awk '
+    match($0, /Elapsed time: [0-9:.]+/) {
+      n = split(substr($0, RSTART + 14, RLENGTH - 14), part, ":")
+      seconds += (n == 3) ? part[1] * 3600 + part[2] * 60 + part[3] : part[1] * 60 + part[2]
+    }
+    match($0, /Peak memory: [0-9]+/) {
+      kb = substr($0, RSTART + 13, RLENGTH - 13) + 0
+      if (kb > peak) peak = kb
+    }
+    END { printf "%d %d\n", seconds, peak / 1024 }' \
+    "$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log" "$logs/1_synth.log")
+
+  printf '%-18s %8s %10.1f %6s %8s %8s %8s %6s %7s %7s\n' \
+    "$unit" "$cells" "$area" "$macros" "$wns" "$reg2reg" "$tns" "$fails" "$seconds" "$peak"
+done
+
+exit $status
