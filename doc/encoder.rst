@@ -159,8 +159,8 @@ the solver takes the syndromes.
      - 28 beats
      - 26 beats
    * - delay line array
-     - 32 words of 514 bits
-     - 32 words of 160 bits
+     - ``crs_ram_sp``, 256 words of two 514-bit beats, 16 used
+     - ``crs_ram_sp``, 256 words of two 160-bit beats, 16 used
    * - parity sets
      - 3
      - 4
@@ -171,9 +171,11 @@ the solver takes the syndromes.
 Delay line and insertion
 ------------------------
 
-Every framed beat, valid or not, is written into the delay line, a
-``crs_ram_tp`` with one write port and one registered read port, and read D
-advances of the pipeline later. Words read before the line has filled once
+Every framed beat, valid or not, is written into the delay line and read D
+advances of the pipeline later. The line is a one-port ``crs_ram_sp`` with two
+beats a word: an even advance keeps its beat in a register and reads a word,
+the odd advance writes the pair, so the port sees one access a cycle and D must
+be even. Words read before the line has filled once
 after reset are ignored. The beat is written in the same cycle in which the
 syndrome unit takes it, and the solver counts cycles while the delay line
 counts advances, so the parity of a codeword is complete before the first of

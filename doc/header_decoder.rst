@@ -717,9 +717,15 @@ Banks
 
 The register layout and the bank check are given in the interface specification.
 The bank check compares L_y·(8·K + 3) with 3·K·S for a zero-agree table and
-L_y·(4 + λ) with S − 1 otherwise, so P is never divided out. The products that
-depend on the code, the table and S are registered while the bank is invalid,
-and the limit products and their sum are formed in the write cycle. Each valid
+L_y·(4 + λ) with S − 1 otherwise, so P is never divided out. The check runs
+from the stored descriptor in four register stages: the products that depend on
+the code, the table and S (registered while the bank is invalid), the used
+limits and their pair sums; the limit products against the bound and the sums
+of four; the sums of eight and the rule AND; the total against 4,096. A write to
+``CTRL`` waits until the last descriptor write has passed all four stages, so
+the write that sets valid takes the result of the current contents and gets
+PSLVERR when it fails. Row and descriptor writes are enabled by the valid and
+in-use flops alone, so the check never reaches the row flops. Each valid
 bank presents its rows, its settings and the derived K, parity bits, word bits
 and header length (``crs_hbank_desc_t``) to the decoder and the front end. The
 decoder copies the settings at the take and reads the rows of the bank in use

@@ -157,13 +157,13 @@ for the placed design.
 Results
 -------
 
-The figures below are from ``make synth`` on commit ``8fb815a``. Cells and area
+The figures below are from ``make synth``, one unit at a time. Cells and area
 are the Yosys statistics of the mapped netlist, macros included. Slack is the
 worst setup slack at the WC corner after synthesis, over all paths and over
 register-to-register paths alone. No wire parasitics exist before placement,
-so every slack is optimistic. Time (wall clock, on a shared machine with two
-units at a time) and peak memory cover the synthesis steps of the flow for one
-unit.
+so every slack is optimistic. Each unit took from half a minute
+(``crs_delay_buffer``) to 20 minutes (``crs_chien_forney``) on a shared machine,
+with at most 1 GB of memory.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -174,157 +174,98 @@ unit.
      - Macros
      - Worst slack (ps)
      - Register to register (ps)
-     - Time (s)
-     - Peak memory (MB)
    * - ``crs_rx_front``
      - 28,539
      - 4,732
      - 0
      - 1,382
      - 1,485
-     - 33
-     - 354
    * - ``crs_syndrome``
      - 100,832
      - 13,669
      - 0
      - 1,127
      - 1,386
-     - 676
-     - 498
    * - ``crs_bm``
      - 97,619
      - 12,203
      - 0
      - 1,338
      - 1,365
-     - 405
-     - 495
    * - ``crs_chien_forney``
      - 212,683
      - 28,219
      - 0
      - 1,037
      - 1,184
-     - 1,157
-     - 1,002
    * - ``crs_delay_buffer``
      - 11,576
      - 23,599
      - 8
      - 1,141
      - 1,627
-     - 23
-     - 311
    * - ``crs_soft_queue``
      - 30,394
      - 9,768
      - 2
      - 753
      - 1,294
-     - 69
-     - 357
    * - ``crs_rx_out``
      - 70,264
      - 9,525
      - 0
      - 1,128
      - 1,406
-     - 328
-     - 439
    * - ``crs_encoder``
-     - fails
-     -
-     -
-     -
-     -
-     -
-     -
+     - 165,813
+     - 35,687
+     - 5
+     - 999
+     - 1,191
    * - ``crs_regs``
-     - 143,372
-     - 19,124
+     - 141,672
+     - 18,754
      - 0
-     - −1,121
-     - −793
-     - 842
-     - 634
+     - 409
+     - 461
 
-Only ``crs_regs`` fails setup, with 19,171 failing endpoints (see below). The
-worst path of each other unit starts or ends at a port, where 417 ps of the
-period are given to the neighbouring unit.
+The first run found two misses, both fixed in the RTL, and the figures of
+``crs_encoder`` and ``crs_regs`` above are from the second run:
+
+* ``crs_regs`` missed by 1,121 ps. The H-bank check summed and compared the 16
+  extension limits in the write cycle and drove ``apb_pslverr`` and the enables
+  of all 9,216 row flops of a bank. The check now runs in four register stages
+  from the stored descriptor, a control write that follows a descriptor write
+  waits until the check of the current contents is ready, and the row write
+  enable no longer depends on the check.
+* ``crs_encoder`` stopped at the flow's memory check. Its delay line was a
+  two-port array of 16,448 bits with no macro view, and a constant table of
+  Forney factors became a ROM of 10,240 bits. The delay line now uses
+  ``crs_ram_sp`` with two beats a word, written and read on alternate cycles,
+  and the table is split by t into parts of 2,560 bits.
 
 The worst path of ``crs_soft_queue`` is the combinational probe from
 ``out_queue_probe_entry`` through the 256-entry live and start-row multiplexers
 to ``queue_out_probe_live``. In the block this path starts and ends at
 ``probe_entry_q`` of ``crs_rx_out`` and adds up to about 1.1 ns before wires,
-so it is the first path to check after placement. The longest
-register-to-register path outside ``crs_regs`` is the root-search queue of
-``crs_chien_forney`` (from ``u_compact.out_split_q`` to ``u_roots.queue_q``,
-1,184 ps).
+so it is the first path to check after placement. The worst path of
+``crs_regs`` now starts at the counter event input, and its worst
+register-to-register path is the first stage of the bank check.
 
-The worst paths of every unit, as start and end points with their slack, and
-the full worst path of each class (register to register, input to register,
-register to output, input to output) are written to
-``build/syn/reports/asap7/crs_rsfec/<unit>/synth_timing.txt``.
+Open items
+----------
 
-Findings
---------
+``crs_chase``, ``crs_lrs_select`` and ``crs_hdr_dec`` are not in the results
+table. ``crs_chase`` stops at the memory check on two waiting queues built on
+``crs_ram_tp`` (16 words of 377 bits and 16 of 168 bits), which has no macro
+view. Its sub-modules ``crs_chase_lane``, ``crs_chase_check``,
+``crs_chase_forney``, ``crs_chase_rows``, ``crs_chase_pre`` and
+``crs_chase_win`` were synthesized alone and meet the clock with at least
+964 ps of slack, and ``crs_lrs_select`` with 998 ps. ``crs_chase_lanes`` and
+``crs_hdr_dec`` were not synthesized.
 
-``crs_regs`` misses timing in the header H banks (``crs_hbank``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Slack (ps)
-   * - ``g_hbank[1].u_hbank`` ``search_q.seqs`` to ``apb_pslverr``
-     - −1,121
-   * - ``g_hbank[0].u_hbank`` ``search_q.seqs`` to ``rows_q`` (every row bit)
-     - −793
-
-Both paths start at ``search_q.seqs`` (``hbank_desc_q[48]`` in the netlist) and
-run through ``limits_ok`` and ``limit_sum``, which the loop over the
-16 extension limits builds from ``search_q.seqs`` in the write cycle: 16
-products ``limit_q[seq] * bound_factor_q`` compared with ``bound_rhs_q``, and a
-chain of 16 conditional additions. The result goes through ``check_ok`` into
-``hbank_refused``, which drives ``apb_pslverr`` and gates ``content_wr`` and so
-the enables of all 9,216 row flops of the bank. About 2.5 ns of logic lies
-before the fan-out to the row enables, so registering ``check_ok`` alone is not
-enough. The check needs two register stages, for example the sum and the
-products in one and the comparisons in the next, with a wait state on the
-control write if the result is not settled when the write arrives (the limits
-and the descriptor only change while the bank is not valid). The row writes
-never depend on ``check_ok``, because a row write is refused only when the bank
-is valid or in use. Writing ``content_wr`` without the control-word term removes
-the path to ``rows_q`` at once.
-
-Most of the area of ``crs_regs`` is the two H banks, whose ``rows_q`` arrays
-(24 rows of 384 bits, 9,216 bits each) are flops, 18,432 in all and about
-6,700 µm². The flow's memory check does not see them because
-``hbank_rows_q`` exports every row at once. They are arrays over 4,096 bits
-held in flops rather than in ``crs_ram_sp`` macros, which is only right if the
-header decoder needs every row in the same cycle.
-
-``crs_encoder`` stops at the flow's memory check, so it has no netlist. Two
-arrays exceed 4,096 bits:
-
-- ``u_insert.u_delay_ram`` (``crs_ram_tp`` in ``crs_enc_insert``), 32 words of
-  514 bits, 16,448 bits in all. ``crs_ram_tp`` has no macro view and the
-  fakeram macros have one port, so the delay line must be built on
-  ``crs_ram_sp`` with one access a cycle, for example two beats a word written
-  and read on alternate cycles as in ``crs_delay_buffer``.
-- ``ForneyFactor[ev_t_q][lane_deg]`` in ``crs_enc_solve``, a constant table
-  indexed by t that Yosys turns into a ROM of 32 words of 320 bits
-  (10,240 bits). The lookup stays in logic when no single constant table
-  exceeds 4,096 bits, for example with the table split by t into parts of
-  8 rows (2,560 bits each).
-
-``crs_chase`` (not yet in ``rtl/crs_rsfec.f``) stops at the same check on
-``u_syn_fifo``, a ``crs_ram_tp`` of 16 words of 377 bits (6,032 bits).
-
-``crs_delay_buffer`` contains 8 macros, not 10. Nothing reads ``conf_rdata``
-yet, so synthesis removes the confidence array (``u_conf_ram``, 2 macros) as
-unused. Its area is counted once the Chase engine reads it.
+The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
+Fano contexts reads its own column of H in every cycle.
 
 Limits of these results
 -----------------------
@@ -335,10 +276,9 @@ no clock skew and no buffering of high-fanout nets, and hold, recovery and
 removal were not checked. Only the WC corner was reported, although both
 corners are loaded.
 
-The whole block (``crs_rsfec_top``) was not synthesized. With the flow's
-memory check it stops at the encoder's arrays. A run with the check raised to
-20,000 bits, on a working copy just before commit ``8fb815a``, was stopped
-after 46 minutes, still in ABC mapping, with about 4.4 GB in use, so no figure
-is given for it. ``crs_lrs_select`` and
-``crs_chase`` are not in ``rtl/crs_rsfec.f`` yet and have no figures in the
-table.
+The whole block (``crs_rsfec_top``) was not synthesized. It stops at the
+memory check on the Chase engine's queues, and an earlier run of the block with
+the check raised to 20,000 bits was stopped after 46 minutes, still in ABC
+mapping, with about 4.4 GB in use, so no figure is given for it. The plan
+expects about a million cells, so layout (``make pnr``) will run at reduced
+size or unit by unit.

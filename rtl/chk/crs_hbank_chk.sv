@@ -1,6 +1,8 @@
 module crs_hbank_chk
   import crs_pkg::*;
-(
+#(
+    parameter int unsigned CHECK_DEPTH = 4
+) (
     input logic clk,
     input logic rst_edge_n,
 
@@ -13,6 +15,8 @@ module crs_hbank_chk
     input logic content_wr,
     input logic ctrl_wr,
     input logic check_ok,
+    input logic desc_wr,
+    input logic hbank_hold,
 
     input logic            [HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] hbank_rows_q,
     input crs_hbank_desc_t                                      hbank_desc_q
@@ -57,9 +61,29 @@ module crs_hbank_chk
   assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen) hbank_valid_q |-> !content_wr)
   else $error("content write into a valid bank");
 
+  // the check that sets valid covers every descriptor write before it
+  for (genvar back = 1; back <= CHECK_DEPTH; back++) begin : g_check_age
+    assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
+        ctrl_wr |-> !$past(
+        desc_wr, back
+    ))
+    else $error("control write used a check older than a descriptor write");
+  end
+
+  // a control write waits at most CHECK_DEPTH cycles
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
+      hbank_hold |-> ##[1:CHECK_DEPTH] !hbank_hold)
+  else $error("control write held too long");
+
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
+      hbank_hold |-> !ctrl_wr && !content_wr)
+  else $error("held control write changed the bank");
+
 endmodule
 
-bind crs_hbank crs_hbank_chk u_crs_hbank_chk (
+bind crs_hbank crs_hbank_chk #(
+    .CHECK_DEPTH(CheckDepth)
+) u_crs_hbank_chk (
     .clk          (clk),
     .rst_edge_n   (rst_edge_n),
     .hbank_sel    (hbank_sel),
@@ -71,6 +95,8 @@ bind crs_hbank crs_hbank_chk u_crs_hbank_chk (
     .content_wr   (content_wr),
     .ctrl_wr      (ctrl_wr),
     .check_ok     (check_ok),
+    .desc_wr      (desc_wr),
+    .hbank_hold   (hbank_hold),
     .hbank_rows_q (hbank_rows_q),
     .hbank_desc_q (hbank_desc_q)
 );

@@ -16,6 +16,7 @@ module crs_hbank
     output logic [APB_DATA_W-1:0] hbank_rdata,
     output logic                  hbank_mapped,
     output logic                  hbank_refused,
+    output logic                  hbank_hold,
 
     output logic                                                 hbank_valid_q,
     output logic            [HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] hbank_rows_q,
@@ -96,8 +97,10 @@ module crs_hbank
   logic                                                            content_wr;
   logic                                                            ctrl_wr;
 
-  assign content_wr = hbank_sel && hbank_wr && (is_row || is_desc) && !hbank_refused;
-  assign ctrl_wr = hbank_sel && hbank_wr && is_ctrl && !hbank_refused;
+  // row and descriptor writes look only at flops, never at the control word
+  assign content_wr = hbank_sel && hbank_wr && (is_row || is_desc) && !hbank_in_use &&
+      !hbank_valid_q;
+  assign ctrl_wr = hbank_sel && hbank_wr && is_ctrl && !hbank_hold && !hbank_refused;
 
   function automatic logic [APB_DATA_W-1:0] merge_word(input logic [APB_DATA_W-1:0] old_word,
                                                        input logic [APB_DATA_W-1:0] new_word,
@@ -223,28 +226,95 @@ module crs_hbank
     end
   end
 
-  // extension limits, checked against the registered bound in the write cycle
-  logic            limits_ok;
-  logic [SumW-1:0] limit_sum;
+  // extension limit check, pipelined from the stored descriptor
+  // s1: per-limit rules and pair sums, s2: bound compares and quad sums,
+  // s3: octet sums and the rule AND, s4: final sum compare
+  localparam int unsigned Pairs = HDR_SEQ_MAX / 2;
+  localparam int unsigned Quads = HDR_SEQ_MAX / 4;
+  localparam int unsigned Octets = HDR_SEQ_MAX / 8;
+  localparam int unsigned CheckDepth = 4;
+  localparam int unsigned CheckCntW = $clog2(CheckDepth + 1);
+
+  logic [HDR_SEQ_MAX-1:0][LimitW-1:0] limit_used;
+  logic [HDR_SEQ_MAX-1:0]             limit_used_s1;
+  logic [HDR_SEQ_MAX-1:0]             limit_nz_ok_s1;
+  logic [      Pairs-1:0][  LimitW:0] pair_sum_s1;
+  logic                               fields_ok_s2;
+  logic [HDR_SEQ_MAX-1:0]             bound_ok_s2;
+  logic [      Quads-1:0][LimitW+1:0] quad_sum_s2;
+  logic                               rules_ok_s3;
+  logic [     Octets-1:0][LimitW+2:0] octet_sum_s3;
+  logic [       SumW-1:0]             limit_sum;
+  logic                               check_ok_q;
 
   always_comb begin
-    limits_ok = 1'b1;
-    limit_sum = '0;
     for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
-      if (5'(seq) < search_q.seqs) begin
-        limits_ok = limits_ok && (limit_q[seq] != '0) &&
-            ((BoundW'(limit_q[seq]) * BoundW'(bound_factor_q)) <= bound_rhs_q);
-        limit_sum = limit_sum + SumW'(limit_q[seq]);
-      end
+      limit_used[seq] = (5'(seq) < search_q.seqs) ? limit_q[seq] : '0;
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
+      limit_used_s1[seq]  <= 5'(seq) < search_q.seqs;
+      limit_nz_ok_s1[seq] <= (5'(seq) >= search_q.seqs) || (limit_q[seq] != '0);
+    end
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      pair_sum_s1[pair] <= (LimitW + 1)'(limit_used[2*pair]) + (LimitW + 1)'(limit_used[2*pair+1]);
+    end
+  end
+
+  // L <= P for each used limit, against the bound registered in s1
+  always_ff @(posedge clk) begin
+    fields_ok_s2 <= fields_ok_q && (limit_nz_ok_s1 == '1);
+    for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
+      bound_ok_s2[seq] <= !limit_used_s1[seq] ||
+          ((BoundW'(limit_q[seq]) * BoundW'(bound_factor_q)) <= bound_rhs_q);
+    end
+    for (int unsigned quad = 0; quad < Quads; quad++) begin
+      quad_sum_s2[quad] <= (LimitW + 2)'(pair_sum_s1[2*quad]) +
+          (LimitW + 2)'(pair_sum_s1[2*quad+1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rules_ok_s3 <= fields_ok_s2 && (bound_ok_s2 == '1);
+    for (int unsigned octet = 0; octet < Octets; octet++) begin
+      octet_sum_s3[octet] <= (LimitW + 3)'(quad_sum_s2[2*octet]) +
+          (LimitW + 3)'(quad_sum_s2[2*octet+1]);
+    end
+  end
+
+  assign limit_sum = SumW'(octet_sum_s3[0]) + SumW'(octet_sum_s3[1]);
+
+  always_ff @(posedge clk) begin
+    check_ok_q <= rules_ok_s3 && (limit_sum <= SumW'(HDR_EXT_LIMIT));
+  end
+
+  // The check trails a descriptor write by CheckDepth cycles, so a control
+  // write waits here until it covers the current contents.
+  logic                 desc_wr;
+  logic [CheckCntW-1:0] check_wait_q;
+  logic                 check_ready;
+
+  assign desc_wr = content_wr && is_desc;
+  assign check_ready = check_wait_q == '0;
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      check_wait_q <= CheckCntW'(CheckDepth);
+    end else if (desc_wr || !check_ready) begin
+      check_wait_q <= desc_wr ? CheckCntW'(CheckDepth) : check_wait_q - 1'b1;
+    end
+  end
+
+  assign hbank_hold = hbank_sel && hbank_wr && is_ctrl && !check_ready;
 
   // writes to a bank in use are refused, and contents only change while it is not valid
   logic ctrl_word_valid;
   logic check_ok;
 
   assign ctrl_word_valid = merge_word(APB_DATA_W'(hbank_valid_q), hbank_wdata, hbank_wmask) != '0;
-  assign check_ok = fields_ok_q && limits_ok && (limit_sum <= SumW'(HDR_EXT_LIMIT));
+  assign check_ok = check_ok_q;
 
   always_comb begin
     hbank_refused = 1'b0;

@@ -179,6 +179,8 @@ module crs_regs
 
   logic                                       apb_pready_q;
   logic                                       apb_access;
+  logic                                       bank_access;
+  logic          [           1:0]             hbank_hold;
   logic                                       apb_wr;
   logic          [APB_DATA_W-1:0]             apb_wr_mask;
   logic          [APB_DATA_W-1:0]             rd_data;
@@ -248,8 +250,10 @@ module crs_regs
     end
   end
 
-  assign apb_pready = apb_pready_q;
-  assign apb_access = apb_psel && apb_penable && apb_pready_q;
+  // a bank control write waits for the bank check, see crs_hbank
+  assign apb_pready = apb_pready_q && (hbank_hold == '0);
+  assign apb_access = apb_psel && apb_penable && apb_pready;
+  assign bank_access = apb_psel && apb_penable && apb_pready_q;
   assign apb_wr = apb_access && apb_pwrite;
 
   always_comb begin
@@ -326,8 +330,10 @@ module crs_regs
   logic [1:0]                 hbank_mapped;
   logic [1:0]                 hbank_refused;
 
-  assign hbank_sel[0] = apb_access && (apb_paddr[13:12] == WindowBank0);
-  assign hbank_sel[1] = apb_access && (apb_paddr[13:12] == WindowBank1);
+  // Bank selects skip the wait of a control write, so the row write enables
+  // stay clear of PREADY. Each bank holds its own control write back.
+  assign hbank_sel[0] = bank_access && (apb_paddr[13:12] == WindowBank0);
+  assign hbank_sel[1] = bank_access && (apb_paddr[13:12] == WindowBank1);
 
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -351,6 +357,7 @@ module crs_regs
         .hbank_rdata  (hbank_rdata[bank]),
         .hbank_mapped (hbank_mapped[bank]),
         .hbank_refused(hbank_refused[bank]),
+        .hbank_hold   (hbank_hold[bank]),
         .hbank_valid_q(regs_front_hbank_valid_q[bank]),
         .hbank_rows_q (regs_hdr_hbank_rows_q[bank]),
         .hbank_desc_q (regs_hdr_hbank_desc_q[bank])

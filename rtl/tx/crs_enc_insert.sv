@@ -34,8 +34,12 @@ module crs_enc_insert
     output crs_tx_tuser_t             m_axis_tx_tuser
 );
 
-  localparam int unsigned DelayDepth = 2 ** $clog2(DELAY + 1);
-  localparam int unsigned AddrW = $clog2(DelayDepth);
+  localparam int unsigned Words = 2 ** $clog2(DELAY / 2 + 1);
+  localparam int unsigned WordAddrW = $clog2(Words);
+  localparam int unsigned StepW = WordAddrW + 1;
+  // the macro mapping of crs_ram_sp takes whole macros of 256 words
+  localparam int unsigned RamDepth = 256 * ((Words + 255) / 256);
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned FillW = $clog2(DELAY + 1);
   localparam int unsigned SetW = $clog2(SETS);
   localparam int unsigned SkidDepth = 2;
@@ -52,22 +56,42 @@ module crs_enc_insert
     logic [DegW-1:0]  par_top;
     logic             par_last;
     beat_t            data;
+  } delay_beat_t;
+
+  typedef struct packed {
+    delay_beat_t odd;
+    delay_beat_t even;
   } delay_word_t;
+
+  if (DELAY % 2 != 0 || DELAY < 2) begin : g_delay_check
+    $error("crs_enc_insert: DELAY must be even and at least 2");
+  end
 
   logic adv;
 
   assign adv = !insert_frame_hold_q;
 
   // framed-beat delay line, bubbles included
-  logic        [AddrW-1:0] dl_wr_addr_q;
-  logic        [AddrW-1:0] dl_rd_addr;
-  logic        [FillW-1:0] dl_fill_q;
-  logic                    dl_rd_ok_q;
-  delay_word_t             dl_wr_word;
-  delay_word_t             dl_rd_word;
+  // Two beats a word: an even advance keeps its beat and reads, the odd
+  // advance that follows writes the pair, so the one-port array sees one
+  // access a cycle. A word is read back DELAY advances after its even beat.
+  logic        [    StepW-1:0] dl_step_q;
+  logic        [WordAddrW-1:0] dl_rd_addr;
+  logic        [ RamAddrW-1:0] dl_addr;
+  logic        [    FillW-1:0] dl_fill_q;
+  logic                        dl_rd_ok_q;
+  logic                        dl_rd_odd_q;
+  logic                        dl_odd;
+  delay_beat_t                 dl_wr_beat;
+  delay_beat_t                 dl_even_s1;
+  delay_word_t                 dl_wr_word;
+  delay_word_t                 dl_ram_word;
+  delay_beat_t                 dl_rd_word;
 
-  assign dl_rd_addr = dl_wr_addr_q - AddrW'(DELAY);
-  assign dl_wr_word = '{
+  assign dl_odd = dl_step_q[0];
+  assign dl_rd_addr = dl_step_q[StepW-1:1] - WordAddrW'(DELAY / 2);
+  assign dl_addr = RamAddrW'(dl_odd ? dl_step_q[StepW-1:1] : dl_rd_addr);
+  assign dl_wr_beat = '{
           valid: frame_insert_valid_q,
           user: frame_insert_user_q,
           par_lo: frame_insert_par_lo_q,
@@ -76,29 +100,41 @@ module crs_enc_insert
           par_last: frame_insert_par_last_q,
           data: frame_insert_data_q
       };
+  assign dl_wr_word = '{odd: dl_wr_beat, even: dl_even_s1};
 
-  crs_ram_tp #(
-      .WIDTH($bits(delay_word_t)),
-      .DEPTH(DelayDepth)
+  // even beat waits for its pair
+  always_ff @(posedge clk) begin
+    if (adv && !dl_odd) begin
+      dl_even_s1 <= dl_wr_beat;
+    end
+  end
+
+  crs_ram_sp #(
+      .DEPTH(RamDepth),
+      .WIDTH($bits(delay_word_t))
   ) u_delay_ram (
-      .clk    (clk),
-      .wr_en  (adv),
-      .wr_addr(dl_wr_addr_q),
-      .wr_data(dl_wr_word),
-      .rd_en  (adv),
-      .rd_addr(dl_rd_addr),
-      .rd_data(dl_rd_word)
+      .clk  (clk),
+      .en   (adv),
+      .we   (dl_odd),
+      .addr (dl_addr),
+      .wdata(dl_wr_word),
+      .rdata(dl_ram_word)
   );
+
+  // rdata holds through the odd advance, which takes the odd beat
+  assign dl_rd_word = dl_rd_odd_q ? dl_ram_word.odd : dl_ram_word.even;
 
   // words read before the line first fills are stale
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dl_wr_addr_q <= '0;
-      dl_fill_q    <= '0;
-      dl_rd_ok_q   <= 1'b0;
+      dl_step_q   <= '0;
+      dl_fill_q   <= '0;
+      dl_rd_ok_q  <= 1'b0;
+      dl_rd_odd_q <= 1'b0;
     end else if (adv) begin
-      dl_wr_addr_q <= dl_wr_addr_q + 1'b1;
-      dl_rd_ok_q   <= dl_fill_q == FillW'(DELAY);
+      dl_step_q   <= dl_step_q + 1'b1;
+      dl_rd_ok_q  <= dl_fill_q == FillW'(DELAY);
+      dl_rd_odd_q <= dl_odd;
       if (dl_fill_q != FillW'(DELAY)) dl_fill_q <= dl_fill_q + 1'b1;
     end
   end

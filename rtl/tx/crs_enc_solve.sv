@@ -196,6 +196,28 @@ module crs_enc_solve
   localparam step_tab_t StepCycles = step_cycles();
   localparam logic [LANES-1:0] LoadUsed = load_used();
 
+  // Forney factors in tables of FacRows values of t, so that no constant
+  // table exceeds the 4,096 bits that synthesis keeps in logic
+  localparam int unsigned FacRows = 8;
+  localparam int unsigned FacRowW = $clog2(FacRows);
+  localparam int unsigned FacGroups = (T_MAX + FacRows) / FacRows;
+  localparam int unsigned FacGroupW = T_W - FacRowW;
+
+  typedef logic [FacRows-1:0][PAR_MAX-1:0][GF_W-1:0] fac_group_t;
+
+  function automatic fac_group_t fac_group(input int unsigned group);
+    fac_group_t tab;
+    tab = '0;
+    for (int unsigned row = 0; row < FacRows; row++) begin
+      if (group * FacRows + row <= T_MAX) tab[row] = ForneyFactor[group*FacRows+row];
+    end
+    return tab;
+  endfunction
+
+  if ($bits(fac_group_t) > 4096) begin : g_fac_check
+    $error("crs_enc_solve: a Forney factor table exceeds 4,096 bits");
+  end
+
   // the first cycle does 2t mod LANES steps and every later cycle LANES steps
   if ((LANES - 1) + LANES * (CYCLES - 1) < PAR_MAX || LANES * CYCLES < PAR_MAX) begin : g_bad_lanes
     $error("crs_enc_solve: LANES and CYCLES cannot cover PAR_MAX");
@@ -334,6 +356,30 @@ module crs_enc_solve
     else if (ev_active_q) ev_term_q <= ev_step;
   end
 
+  // Forney factors of the codeword's t, taken at the handoff
+  logic [FacGroups-1:0][PAR_MAX-1:0][GF_W-1:0] fac_group_row;
+  logic [  PAR_MAX-1:0][   GF_W-1:0]           fac_row;
+  logic [  PAR_MAX-1:0][   GF_M-1:0]           ev_fac_q;
+
+  for (genvar g = 0; g < FacGroups; g++) begin : g_fac
+    localparam fac_group_t FacTab = fac_group(g);
+
+    assign fac_group_row[g] = FacTab[om_t_q[FacRowW-1:0]];
+  end
+
+  always_comb begin
+    fac_row = '0;
+    for (int unsigned g = 0; g < FacGroups; g++) begin
+      if (om_t_q[T_W-1:FacRowW] == FacGroupW'(g)) fac_row = fac_group_row[g];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (om_handoff) begin
+      for (int unsigned d = 0; d < PAR_MAX; d++) ev_fac_q[d] <= GF_M'(fac_row[d]);
+    end
+  end
+
   // lane values with their Forney factors
   logic [LANES-1:0]           lane_valid_s3;
   logic                       lane_last_s3;
@@ -360,7 +406,7 @@ module crs_enc_solve
       if (ev_lane_valid[l]) begin
         lane_deg_s3[l]   <= lane_deg;
         lane_val_s3[l]   <= ev_lane[l];
-        lane_scale_s3[l] <= GF_M'(ForneyFactor[ev_t_q][lane_deg]);
+        lane_scale_s3[l] <= ev_fac_q[lane_deg];
       end
     end
 

@@ -24,7 +24,7 @@ SOURCES = [
     rtl("rtl/pkg/crs_pkg.sv"),
     rtl("rtl/pkg/crs_gf_pkg.sv"),
     rtl("rtl/common/crs_syndrome.sv"),
-    rtl("rtl/ram/crs_ram_tp.sv"),
+    rtl("rtl/ram/crs_ram_sp.sv"),
     rtl("rtl/tx/crs_enc_frame.sv"),
     rtl("rtl/tx/crs_enc_solve.sv"),
     rtl("rtl/tx/crs_enc_insert.sv"),

@@ -36,6 +36,7 @@ class Bench:
         self.dut = dut
         self.build = rm.BUILDS[os.environ["CRS_REGS_BUILD"]]
         self.errors = []
+        self.waits = []
 
     async def start(self):
         dut = self.dut
@@ -66,6 +67,8 @@ class Bench:
                     int(dut.apb_pready.value):
                 self.errors.append((int(dut.apb_paddr.value), int(dut.apb_pwrite.value),
                                     int(dut.apb_pslverr.value)))
+            elif int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.rst_n.value):
+                self.waits.append(int(dut.apb_paddr.value))
 
     async def idle(self, cycles):
         for _ in range(cycles):
@@ -200,6 +203,37 @@ async def other_rules(dut):
         await tb.write(BASE[0] + CODE, m | (n << 8) | (k << 16) | (MODES[mode] << 24)
                        | (basis << 28))
         await tb.validate(0, legal)
+
+
+@cocotb.test()
+async def check_follows_last_write(dut):
+    """A control write right behind a limit write waits, then is checked on the new limit."""
+    tb = Bench(dut)
+    await tb.start()
+    code = header_code(15, 9)
+    await tb.load(0, code, settings_with(CORRELATION, [256] * 16))
+    ctrl = BASE[0] + CTRL
+    last = BASE[0] + LIMIT + 4 * 15
+    for limit in (257, 256, 257, 1):
+        settings = settings_with(CORRELATION, [256] * 15 + [limit])
+        legal = not check_settings(settings, code)
+        mark = len(tb.waits)
+        # back to back, so the control write's setup follows the limit write's access
+        tb.apb.write_nowait(last, limit)
+        tb.apb.write_nowait(ctrl, 1, error_expected=not legal)
+        await tb.apb.wait()
+        await RisingEdge(dut.clk)
+        assert tb.errors[-2:] == [(last, 1, 0), (ctrl, 1, int(not legal))], tb.errors[-2:]
+        waits = tb.waits[mark:]
+        assert 1 <= len(waits) <= 3 and set(waits) == {ctrl}, waits
+        assert await tb.read(ctrl) == int(legal)
+        if legal:
+            # no descriptor write since, so no wait
+            mark = len(tb.waits)
+            await tb.write(ctrl, 0)
+            assert tb.waits[mark:] == []
+    assert [not check_settings(settings_with(CORRELATION, [256] * 15 + [lim]), code)
+            for lim in (257, 256)] == [False, True]
 
 
 @cocotb.test()
