@@ -476,8 +476,9 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. Transfers complete
-with no wait state. ``PSTRB`` selects the bytes written. An access to an address
-not in the map completes with PSLVERR, reads zero and writes nothing. A write to
+with no wait state, except a write to a bank's ``CTRL`` (below). ``PSTRB``
+selects the bytes written. An access to an address not in the map completes
+with PSLVERR, reads zero and writes nothing. A write to
 a read-only register is ignored without error. ``PPROT`` is ignored.
 
 .. list-table::
@@ -607,8 +608,13 @@ with PSLVERR.
      - ``LIMIT_y``
      - [12:0] L_y
 
-Unused bits read as zero. A write of one to ``CTRL`` valid runs the bank check
-and completes with PSLVERR, leaving the bank invalid, unless every rule holds:
+Unused bits read as zero. The bank check is computed from the stored
+descriptor words in a four-cycle pipeline. A write to ``CTRL`` in the four cycles
+after a write to a descriptor word of the same bank (``CODE`` to ``LIMIT_y``), or
+after reset, waits until the check covers the current contents: it has up to three wait states when it
+follows the descriptor write back to back, and none when three idle cycles
+separate them. A write of one to ``CTRL`` valid completes with PSLVERR, leaving
+the bank invalid, unless every rule holds:
 
 * m_h is 2 to 6, n_h = 2^m_h − 1, 0 < k_h < n_h, m_h·(n_h − k_h) ≤ 24 and
   m_h·n_h ≤ 384;

@@ -158,16 +158,27 @@ async def target_set(dut):
     matches = 0
     flags = [0, 0, 0, 0]
     latency = 0
+    late = []
     for index in range(count):
         ok, want, cycles = await decode_one(bench, code, levels[index], TARGET, 0,
                                             f"word {index}")
         matches += ok
+
+        # merge time from the header's end row: 3 cycles for a received codeword, otherwise
+        # 19 + 2 n_h + Y plus the model's search cycles
+        if int(want["flag"]) == 0:
+            due = 3
+        else:
+            due = 19 + 2 * code.n + TARGET.sequences + int(want["cycles"])
+        if cycles != due:
+            late.append((index, cycles, due))
         flags[int(want["flag"])] += 1
         latency = max(latency, cycles)
     dut._log.info("target set: %d of %d words match the model, flags %s, longest %d cycles",
                   matches, count, dict(zip(FLAG_NAMES, flags)), latency)
     assert matches == count
     assert latency <= DEADLINE
+    assert not late, f"merge times off the documented latency: {late[:5]}"
 
 
 @cocotb.test()

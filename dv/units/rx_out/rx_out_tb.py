@@ -381,3 +381,40 @@ async def framing_cases(dut):
     stream.codeword(n, tag=10)
     stream.idle(3)
     await check(dut, stream)
+
+
+@cocotb.test()
+async def reset_then_passthrough(dut):
+    """Rows outside every codeword leave unchanged after an rst_n that came while a decoded
+    codeword with corrections was open, so nothing of that codeword survives the reset."""
+    rng = random.Random(4)
+    stream = Stream(rng, first_row=40)
+    n = 11 * W
+    for tag in (1, 2):
+        word = stream.codeword(n, tag=tag)
+        word.desc.update(fail=0, rescued=0, ncorr=cs.CORR_MAX)
+        word.desc["corr"] = [{"offset": j, "value": 1 + j} for j in range(cs.CORR_MAX)]
+    bench = Bench(dut, stream)
+    await bench.start()
+
+    # stop in the middle of the second codeword, well after its descriptor arrived
+    for cycle in range(11 + 5 + OUT_LATENCY):
+        bench.drive_row(cycle)
+        bench.serve_queue(cycle)
+        await FallingEdge(dut.clk)
+
+    dut.rst_n.value = 0
+    dut.rst_edge_n.value = 0
+    bench.drive_row(None)
+    dut.queue_out_probe_live.value = 0
+    dut.queue_out_fetch_valid_q.value = 0
+    dut.queue_out_fetch_timeout_q.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    dut.rst_edge_n.value = 1
+
+    after = Stream(rng, first_row=700)
+    after.skip(6 * W)
+    await Bench(dut, after).run()
