@@ -18,6 +18,17 @@ rtl/rx/crs_chien_forney.sv
 rtl/rx/crs_delay_buffer.sv
 rtl/rx/crs_soft_queue.sv
 rtl/rx/crs_rx_out.sv
+rtl/rx/crs_lrs_select.sv
+rtl/rx/crs_chase_pow.sv
+rtl/rx/crs_chase_eval.sv
+rtl/rx/crs_chase_rows.sv
+rtl/rx/crs_chase_pre.sv
+rtl/rx/crs_chase_lane.sv
+rtl/rx/crs_chase_lanes.sv
+rtl/rx/crs_chase_forney.sv
+rtl/rx/crs_chase_check.sv
+rtl/rx/crs_chase_win.sv
+rtl/rx/crs_chase.sv
 rtl/rx/crs_hdr_check.sv
 rtl/rx/crs_hdr_rank_lane.sv
 rtl/rx/crs_hdr_rank.sv

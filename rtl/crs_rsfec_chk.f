@@ -10,3 +10,5 @@ rtl/chk/crs_hdr_ctx_chk.sv
 rtl/chk/crs_hdr_dec_chk.sv
 rtl/chk/crs_hbank_chk.sv
 rtl/chk/crs_encoder_chk.sv
+rtl/chk/crs_lrs_select_chk.sv
+rtl/chk/crs_chase_chk.sv

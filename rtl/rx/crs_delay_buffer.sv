@@ -20,7 +20,17 @@ module crs_delay_buffer
     output logic                      delay_out_valid_q,
     output logic          [ROW_W-1:0] delay_out_row_q,
     output crs_row_side_t             delay_out_side_q,
-    output logic          [SymsW-1:0] delay_out_hard_q
+    output logic          [SymsW-1:0] delay_out_hard_q,
+
+    input  logic                                 chase_delay_rd_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // a read returns the whole pair, so the row's low bit is not needed
+    input  logic          [ROW_W-1:0]            chase_delay_rd_row,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                 delay_chase_rd_ready_q,
+    output logic                                 delay_chase_rd_valid_q,
+    output logic          [      1:0][ConfW-1:0] delay_chase_rd_conf_q,
+    output crs_row_side_t [      1:0]            delay_chase_rd_side_q
 );
 
   localparam int unsigned Words = DELAY_CYCLES / 2;
@@ -123,28 +133,51 @@ module crs_delay_buffer
   );
 
   // confidence array
-  // Only odd rows write. A reader would drive its word address while the input
-  // row is even and take rdata from the next cycle on, because rdata holds
-  // through the write that follows.
-  conf_word_t conf_wdata;
-  // verilator lint_off UNUSEDSIGNAL
-  // read slot kept free for the Chase engine
-  conf_word_t conf_rdata;
-  // verilator lint_on UNUSEDSIGNAL
+  // Odd rows write and even rows leave the port to the Chase engine. The ready
+  // flag is the registered parity of the row, which advances every cycle, so it
+  // is high exactly in the cycles whose row is even.
+  conf_word_t                 conf_wdata;
+  conf_word_t                 conf_rdata;
+  logic                       chase_read;
+  logic                       chase_read_s1;
+  logic       [WordAddrW-1:0] conf_addr;
 
   assign conf_wdata = '{odd: in_conf_row, even: even_conf_s1};
+  assign chase_read = chase_delay_rd_valid && delay_chase_rd_ready_q && !in_odd;
+  assign conf_addr  = in_odd ? front_delay_marks_q.row[ROW_W-1:1] : chase_delay_rd_row[ROW_W-1:1];
 
   crs_ram_sp #(
       .DEPTH(Words),
       .WIDTH(ConfWordW)
   ) u_conf_ram (
       .clk  (clk),
-      .en   (in_odd),
-      .we   (1'b1),
-      .addr (front_delay_marks_q.row[ROW_W-1:1]),
+      .en   (in_odd || chase_read),
+      .we   (in_odd),
+      .addr (conf_addr),
       .wdata(conf_wdata),
       .rdata(conf_rdata)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_chase_rd_ready_q <= 1'b0;
+      chase_read_s1          <= 1'b0;
+      delay_chase_rd_valid_q <= 1'b0;
+    end else begin
+      delay_chase_rd_ready_q <= in_odd;
+      chase_read_s1          <= chase_read;
+      delay_chase_rd_valid_q <= chase_read_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chase_read_s1) begin
+      delay_chase_rd_conf_q[0] <= conf_rdata.even.conf;
+      delay_chase_rd_conf_q[1] <= conf_rdata.odd.conf;
+      delay_chase_rd_side_q[0] <= crs_row_side_t'(conf_rdata.even.side[ROW_SIDE_W-1:0]);
+      delay_chase_rd_side_q[1] <= crs_row_side_t'(conf_rdata.odd.side[ROW_SIDE_W-1:0]);
+    end
+  end
 
   // rows written since reset
   logic [FillW-1:0] fill_q;

@@ -263,26 +263,44 @@ module crs_rsfec_top
       .chien_queue_wr_desc_q (chien_queue_wr_desc_q)
   );
 
+  // chase engine handshakes
+  logic                                             chase_delay_rd_valid;
+  logic          [ ROW_W-1:0]                       chase_delay_rd_row;
+  logic                                             delay_chase_rd_ready_q;
+  logic                                             delay_chase_rd_valid_q;
+  logic          [       1:0][BEAT_SYMS*CONF_W-1:0] delay_chase_rd_conf_q;
+  crs_row_side_t [       1:0]                       delay_chase_rd_side_q;
+  logic                                             chase_queue_claim_valid_q;
+  logic          [QIDX_W-1:0]                       chase_queue_claim_entry_q;
+  logic                                             chase_queue_merge_valid_q;
+  crs_merge_t                                       chase_queue_merge_q;
+
   // fixed delay line
-  logic                      delay_out_valid_q;
-  logic          [ROW_W-1:0] delay_out_row_q;
-  crs_row_side_t             delay_out_side_q;
-  logic          [SymsW-1:0] delay_out_hard_q;
+  logic                                             delay_out_valid_q;
+  logic          [ ROW_W-1:0]                       delay_out_row_q;
+  crs_row_side_t                                    delay_out_side_q;
+  logic          [ SymsW-1:0]                       delay_out_hard_q;
 
   crs_delay_buffer #(
       .GF_M     (GF_M),
       .BEAT_SYMS(BEAT_SYMS),
       .LATENCY  (DELAY_BUF_LATENCY)
   ) u_delay_buffer (
-      .clk                (clk),
-      .rst_n              (dp_rst_n),
-      .front_delay_marks_q(front_rx_marks_q),
-      .front_delay_hard_q (front_rx_hard_q),
-      .front_delay_conf_q (front_rx_conf_q),
-      .delay_out_valid_q  (delay_out_valid_q),
-      .delay_out_row_q    (delay_out_row_q),
-      .delay_out_side_q   (delay_out_side_q),
-      .delay_out_hard_q   (delay_out_hard_q)
+      .clk                   (clk),
+      .rst_n                 (dp_rst_n),
+      .front_delay_marks_q   (front_rx_marks_q),
+      .front_delay_hard_q    (front_rx_hard_q),
+      .front_delay_conf_q    (front_rx_conf_q),
+      .delay_out_valid_q     (delay_out_valid_q),
+      .delay_out_row_q       (delay_out_row_q),
+      .delay_out_side_q      (delay_out_side_q),
+      .delay_out_hard_q      (delay_out_hard_q),
+      .chase_delay_rd_valid  (chase_delay_rd_valid),
+      .chase_delay_rd_row    (chase_delay_rd_row),
+      .delay_chase_rd_ready_q(delay_chase_rd_ready_q),
+      .delay_chase_rd_valid_q(delay_chase_rd_valid_q),
+      .delay_chase_rd_conf_q (delay_chase_rd_conf_q),
+      .delay_chase_rd_side_q (delay_chase_rd_side_q)
   );
 
   // codeword descriptors
@@ -311,10 +329,10 @@ module crs_rsfec_top
       .chien_queue_wr_valid_q   (chien_queue_wr_valid_q),
       .chien_queue_wr_entry_q   (chien_queue_wr_entry_q),
       .chien_queue_wr_desc_q    (chien_queue_wr_desc_q),
-      .soft_queue_claim_valid_q (1'b0),
-      .soft_queue_claim_entry_q ('0),
-      .soft_queue_merge_valid_q (1'b0),
-      .soft_queue_merge_q       ('0),
+      .soft_queue_claim_valid_q (chase_queue_claim_valid_q),
+      .soft_queue_claim_entry_q (chase_queue_claim_entry_q),
+      .soft_queue_merge_valid_q (chase_queue_merge_valid_q),
+      .soft_queue_merge_q       (chase_queue_merge_q),
       .queue_soft_merge_ack_q   (queue_soft_merge_ack_q),
       .queue_soft_merge_drop_q  (queue_soft_merge_drop_q),
       .hdr_queue_claim_valid_q  (hdr_queue_claim_valid_q),
@@ -331,6 +349,60 @@ module crs_rsfec_top
       .queue_out_fetch_valid_q  (queue_out_fetch_valid_q),
       .queue_out_fetch_desc_q   (queue_out_fetch_desc_q),
       .queue_out_fetch_timeout_q(queue_out_fetch_timeout_q)
+  );
+
+  // least-reliable symbols and chase engine
+  logic                   lrs_chase_valid_q;
+  crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q;
+  logic     [ QIDX_W-1:0] lrs_chase_entry_q;
+
+  crs_lrs_select #(
+      .GF_M(GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .ETA_MAX(ETA_MAX)
+  ) u_lrs_select (
+      .clk(clk),
+      .rst_n(dp_rst_n),
+      .front_lrs_marks_q(front_rx_marks_q),
+      .front_lrs_hard_q(front_rx_hard_q),
+      .front_lrs_second_q(front_rx_second_q),
+      .front_lrs_conf_q(front_rx_conf_q),
+      .lrs_chase_valid_q(lrs_chase_valid_q),
+      .lrs_chase_list_q(lrs_chase_list_q),
+      .lrs_chase_entry_q(lrs_chase_entry_q)
+  );
+
+  crs_chase #(
+      .GF_M(GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .N_MAX(N_MAX),
+      .ETA_MAX(ETA_MAX),
+      .GF_POLY(GF_POLY),
+      .FCR(FCR)
+  ) u_chase (
+      .clk(clk),
+      .rst_n(dp_rst_n),
+      .syn_chase_valid_q(syn_bm_valid_q),
+      .syn_chase_syn_q(syn_bm_syn_q),
+      .syn_chase_ctx_q(syn_bm_ctx_q),
+      .lrs_chase_valid_q(lrs_chase_valid_q),
+      .lrs_chase_list_q(lrs_chase_list_q),
+      .lrs_chase_entry_q(lrs_chase_entry_q),
+      .chien_chase_valid_q(chien_queue_wr_valid_q),
+      .chien_chase_entry_q(chien_queue_wr_entry_q),
+      .chien_chase_desc_q(chien_queue_wr_desc_q),
+      .chase_delay_rd_valid(chase_delay_rd_valid),
+      .chase_delay_rd_row(chase_delay_rd_row),
+      .delay_chase_rd_ready_q(delay_chase_rd_ready_q),
+      .delay_chase_rd_valid_q(delay_chase_rd_valid_q),
+      .delay_chase_rd_conf_q(delay_chase_rd_conf_q),
+      .delay_chase_rd_side_q(delay_chase_rd_side_q),
+      .chase_queue_claim_valid_q(chase_queue_claim_valid_q),
+      .chase_queue_claim_entry_q(chase_queue_claim_entry_q),
+      .chase_queue_merge_valid_q(chase_queue_merge_valid_q),
+      .chase_queue_merge_q(chase_queue_merge_q),
+      .queue_chase_merge_ack_q(queue_soft_merge_ack_q),
+      .queue_chase_merge_drop_q(queue_soft_merge_drop_q)
   );
 
   // header sequential decoder

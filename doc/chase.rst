@@ -1,0 +1,399 @@
+Chase engine
+============
+
+A payload codeword whose hard decode fails is decoded again from its soft
+information when its profile has soft enable set and eta above zero. Two units
+do this. ``crs_lrs_select`` watches the front-end rows and keeps the
+``ETA_MAX`` least-reliable symbols of every payload codeword.
+``crs_chase`` waits for the hard result of each codeword, and for a failure it
+tries the 2^eta − 1 test patterns on eight solver lanes, picks the winner,
+computes its error values, checks the corrected word against the syndromes and
+merges the result into the codeword's soft-queue entry. The result is the one
+defined in the interface specification under soft decoding of payload
+codewords.
+
+.. code-block:: text
+
+   crs_rx_front -> crs_lrs_select ---------------------------+
+   crs_syndrome ---------------------------------------------+-> crs_chase -> crs_soft_queue
+   crs_chien_forney (hard results) --------------------------+      ^
+   crs_delay_buffer (confidence rows, read port) <-----------------+
+
+Least-reliable symbols
+----------------------
+
+``crs_lrs_select`` follows the payload framing of the rows in the same way as
+``crs_syndrome``: a codeword opens at a payload start, takes the symbols of
+valid rows, and ends at its end mark or is dropped by an abort. Idle rows do
+not advance the offsets, and a split row gives its lanes up to ``eop_idx`` to
+the closing codeword and those from ``sop_idx`` on to the new one.
+
+Because the symbols arrive in offset order, the list can be kept per
+confidence level. For each of the four levels the unit keeps the first
+``ETA_MAX`` symbols of that level. Each row contributes, per level, the first
+lanes of that level in the closing and in the opening part of the row, which a
+three-stage rank network finds without any dependence on earlier rows. Only
+the append to the running lists is a loop, and it is a small mux indexed by
+the level's count. At the end row the four lists are concatenated, lowest
+level first, and the first ``ETA_MAX`` entries form the result. The order is
+therefore the lowest confidence first and the lower offset first among equal
+confidences.
+
+One result leaves per payload codeword that ends normally, in order, exactly
+6 register stages after its end row (``lrs_chase_valid_q`` is high in the
+sixth cycle after the cycle in which the end row is at the input). Aborted
+codewords and header codewords produce nothing.
+
+.. list-table:: ``crs_lrs_select`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and asynchronous active-low reset
+   * - ``front_lrs_marks_q``
+     - in
+     - ``crs_marks_t``
+     - row marks from the front end
+   * - ``front_lrs_hard_q``, ``front_lrs_second_q``
+     - in
+     - W·m
+     - hard and second-best symbols
+   * - ``front_lrs_conf_q``
+     - in
+     - 2·W
+     - symbol confidences
+   * - ``lrs_chase_valid_q``
+     - out
+     - 1
+     - a list is valid
+   * - ``lrs_chase_list_q``
+     - out
+     - ``crs_lrs_t [ETA_MAX-1:0]``
+     - entry 0 is the least reliable symbol
+   * - ``lrs_chase_entry_q``
+     - out
+     - 8
+     - queue entry of the codeword (``eop_entry``)
+
+Engine operation
+----------------
+
+Waiting for the hard result
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The syndromes of every payload codeword (``SYN_LATENCY`` after its end row)
+and its least-reliable list (6 cycles after its end row) are written into two
+16-entry queues held in ``crs_ram_tp``. Every hard result pops both queues,
+since the hard path writes one result per payload codeword in order. Codewords
+end at least 11 cycles apart and their hard results come within 128 cycles, so
+at most 12 entries wait at a time.
+
+A hard result with ``fail`` set whose profile has ``soft_en`` set and eta above
+zero is eligible. Its entry is claimed one cycle after the pops, whether or not
+the engine takes it, so a codeword that the engine cannot take is released with
+a timeout. The engine takes it when fewer than four contexts are busy, and
+otherwise drops it. Contexts are used in the order of their hard results, and
+each context passes through the same stages in the same order, so four
+counters (started, contributions done, search done, merged) describe all of
+them.
+
+Scaled syndromes and flip contributions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Inside the engine a symbol is addressed by its position q = offset + sop_idx,
+which equals r·W + lane for the lane of the r-th valid row of the codeword.
+The engine first reads the codeword's start row to learn ``sop_idx``, and then
+scales every syndrome by beta^(FCR+i) with beta = alpha^−(n−1+sop_idx):
+
+   S'_i = S_i · alpha^−(FCR+i)(n−1+sop_idx)
+
+A change d at position q then adds d·z^−(FCR+i) to S'_i, where z = alpha^q,
+and the locator found from the scaled syndromes is Lambda'(x) = c·Lambda(beta
+x). Its roots are the positions with Lambda'(z) = 0, so the Chien search starts
+from the solver's coefficients as they are and steps every row by the constant
+alpha^(k·W) on term k, without any per-codeword multiplication. The error value
+at a root is z^FCR·Omega'(z) / Lambda'_odd(z), where Lambda'_odd holds the odd
+terms, which equals the hard path's X^(1−FCR)·Omega(X^−1) / Lambda'(X^−1).
+
+For each of the ``ETA_MAX`` least-reliable symbols the contribution of its
+flip, (hard xor second)·alpha^−(FCR+i)q, is computed once per codeword. Six
+power chains (the syndromes and five flips on the large build) run for 32
+cycles, one column i a cycle, each with one general multiplier in its loop.
+The test syndromes of pattern p are then S' xor the contributions of the bits
+of p.
+
+Solver lanes
+~~~~~~~~~~~~
+
+Eight ``crs_bm`` instances (``STAGES`` = 1, ``ITER_PER_STAGE`` = 32) solve one
+group of eight patterns at a time, lane i taking pattern 8g + 1 + i of group
+g. The large build has four groups for eta = 5, the small one two for
+eta = 4, and a lane whose pattern exceeds 2^eta − 1 is inactive. Groups are
+issued at least 32 cycles apart into a two-entry result queue, so the solvers
+work on the next group while the lanes score the current one.
+
+For each group one pass reads the codeword's confidence rows from the start
+row on. Idle rows are skipped, the first row starts at ``sop_idx`` and the
+last ends at ``eop_idx``. In every row each lane evaluates its locator at the
+W positions with constant multipliers, marks the roots inside the codeword,
+counts them and adds the confidences of roots that are not flipped in its
+pattern. The positions of the flipped symbols in the row come from one
+comparison of each position against the row's first position. The score is
+the sum of the flipped confidences and that root sum, so a root on a flipped
+symbol is counted once. A candidate is valid under the hard decoder's rules:
+L ≤ t, deg Lambda = L and the root count equals deg Lambda.
+
+A three-level tree picks the valid candidate with the lowest score in the
+group, and a last comparison keeps the better of it and the best of the
+earlier groups. The lower pattern wins a tie at every level, because lower
+lanes and earlier groups hold lower patterns.
+
+Winner, error values and check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the search ends with a valid candidate, a ninth ``crs_bm`` solves the
+winner's test syndromes again to obtain Lambda' and Omega'. A walk steps
+Lambda' over the rows (the row count and the end position were recorded by the
+lane passes, so the walk needs no reads) and marks every position that is a
+root or a flipped symbol of the winner. A picker emits one such position a
+cycle, lowest position first, and closes the codeword with a marker that
+carries its context. A search without a valid candidate sends the marker alone.
+
+Each position goes through a Horner pipeline, one multiply and add per stage,
+for Omega'(z) and Lambda'_odd(z), then ``crs_gf_inv``, which gives the error
+value. The net change at the position is the flip value xor the error value,
+and an error value of zero at a root fails the codeword.
+
+The check sums net·z^−(FCR+i) over all changed positions in a 32-stage
+systolic chain, one multiply per stage. When the marker passes stage i it
+compares sum i with S'_i of its context (only for i below 2t) and clears it,
+so the next codeword can follow the marker directly. A change at a position
+that is both flipped and corrected enters once with its net value. Such a
+position never occurs in a winner, because the pattern without that flip
+reaches the same word with an equal or lower score and a lower index, but the
+lanes score it correctly. Positions
+whose net change is zero are left out of the descriptor, and the others are
+listed in position order. Up to two codewords wait for their check result, and
+the winner of the next codeword is solved as soon as the previous one has left
+the error-value pipeline, which releases the single copy of Lambda' and Omega'.
+
+Merge
+~~~~~
+
+Every context ends with exactly one merge, sent after the previous merge has
+been answered by ``queue_chase_merge_ack_q`` or ``queue_chase_merge_drop_q``.
+
+.. list-table:: Merged descriptor
+   :header-rows: 1
+
+   * - Outcome
+     - ``fail``
+     - ``rescued``
+     - ``ncorr`` and ``corr``
+   * - winner found and checked
+     - 0
+     - 1
+     - net changes, offset from the first symbol and hard xor final, in offset order
+   * - no valid candidate, or the check fails
+     - 1
+     - 0
+     - zero
+
+In the second case the merge repeats the hard failure. The entry is then
+marked merged, so the output stage releases the codeword with ``uncorr`` and
+without ``timeout``. ``lowconf`` is always zero, ``prof`` is the codeword's
+profile, and corrections past ``ncorr`` are zero. A codeword that was claimed
+and dropped gets no merge and is released with ``timeout``.
+
+Confidence read port
+--------------------
+
+The engine reads the confidence array of ``crs_delay_buffer`` through a port
+of its own. A request is accepted in a cycle where ``delay_chase_rd_ready_q``
+is high, which is every other cycle. Exactly two cycles after the acceptance
+``delay_chase_rd_valid_q`` is high for one cycle with both rows of the word
+that holds the requested row (rows 2a and 2a + 1), index 0 being the even row.
+Rows must stay readable for 1,000 cycles after they are written. A pass
+requests consecutive words until it sees the codeword's end row, so it may
+read one word too many, which it ignores. The engine reads rows from the
+start row, between 110 and 780 cycles after the codeword's end on the large
+build.
+
+``crs_chase`` ports
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and asynchronous active-low reset
+   * - ``syn_chase_valid_q``
+     - in
+     - 1
+     - syndromes of a payload codeword
+   * - ``syn_chase_syn_q``
+     - in
+     - 32·m
+     - S_0 to S_31, S_0 in the low bits
+   * - ``syn_chase_ctx_q``
+     - in
+     - ``crs_hard_ctx_t``
+     - profile, entry and start row
+   * - ``lrs_chase_valid_q``, ``lrs_chase_list_q``, ``lrs_chase_entry_q``
+     - in
+     - 1, ``crs_lrs_t [ETA_MAX-1:0]``, 8
+     - least-reliable list
+   * - ``chien_chase_valid_q``, ``chien_chase_entry_q``, ``chien_chase_desc_q``
+     - in
+     - 1, 8, ``crs_desc_t``
+     - copy of the hard path's queue write
+   * - ``chase_delay_rd_valid``, ``chase_delay_rd_row``
+     - out
+     - 1, 10
+     - read request, from flops; the row's low bit is zero
+   * - ``delay_chase_rd_ready_q``
+     - in
+     - 1
+     - a request is accepted in this cycle
+   * - ``delay_chase_rd_valid_q``
+     - in
+     - 1
+     - read data valid
+   * - ``delay_chase_rd_conf_q``
+     - in
+     - [1:0] of 2·W
+     - confidences of the even and odd row
+   * - ``delay_chase_rd_side_q``
+     - in
+     - ``crs_row_side_t [1:0]``
+     - sideband of the even and odd row
+   * - ``chase_queue_claim_valid_q``, ``chase_queue_claim_entry_q``
+     - out
+     - 1, 8
+     - claim of an eligible failure
+   * - ``chase_queue_merge_valid_q``, ``chase_queue_merge_q``
+     - out
+     - 1, ``crs_merge_t``
+     - merge, one outstanding at a time
+   * - ``queue_chase_merge_ack_q``, ``queue_chase_merge_drop_q``
+     - in
+     - 1
+     - answer to the merge
+
+Cycle budget
+------------
+
+The stages below are counted for the large build with eta = 5, t = 16 and
+n = 1,023, where a codeword spans 22 or 23 valid rows and up to 8 idle rows. The
+solver latency is that of ``crs_bm`` with one stage of 32 iterations, 41
+cycles. The engine follows the solver's valid, so a different solver latency
+only moves the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - hard result after the end row
+     - at most 128
+   * - claim, context start and start-row read
+     - 8, or one pass longer when a lane pass holds the port
+   * - scaled syndromes and contributions
+     - 35
+   * - first group's solver result
+     - 42
+   * - lane pass, four a codeword
+     - the codeword's rows plus 3, at least 32
+   * - last pass's scores and comparison
+     - 9
+   * - winner's solver
+     - 42
+   * - walk
+     - rows plus one cycle for every second and later position in a row
+   * - error values
+     - 27 (25 on the small build)
+   * - check
+     - 35
+   * - merge
+     - 2, then the queue's answer
+
+The stages overlap across codewords: the contributions of the next codeword
+run during the current codeword's lane passes, the lanes go straight on to the
+next codeword's groups, and the next winner is solved while the current one is
+being checked. A codeword occupies the lanes for at most 4 × 34 = 136 cycles
+and the winner's solver and walk for at most 42 + 44 + 27 = 113 cycles, so the
+lanes set the pace and no codeword waits for the winner stage. The winner
+stage adds at most 42 + 44 + 27 + 35 + 2 = 150 cycles after the last pass.
+
+For a burst of four failures the first pass starts at most
+128 + 8 + 35 + 42 = 213 cycles after the first codeword's end, the 16 passes
+and three start-row reads take at most 16 × 34 + 3 × 6 = 562 cycles, and the
+last merge leaves at most 213 + 562 + 9 + 150 = 934 cycles after the first
+codeword's end. The fourth codeword ends at least 66 cycles after the first
+(90 with 8 idle rows each) and is fetched about 980 cycles after its own end,
+which leaves more than 100 cycles. Every context is free within 940 cycles of
+its codeword's end, so failures of at most four in a row followed by 31 times
+as many good codewords never find the four contexts busy.
+
+.. list-table:: Burst of four failures in the unit testbench (8 idle rows each)
+   :header-rows: 1
+
+   * - Codeword
+     - Hard result
+     - Contributions done
+     - Search done
+     - Merge
+     - Lock
+   * - 0
+     - 116
+     - 159
+     - 353
+     - 490
+     - 981
+   * - 1
+     - 118
+     - 173
+     - 461
+     - 597
+     - 981
+   * - 2
+     - 110
+     - 216
+     - 567
+     - 704
+     - 980
+   * - 3
+     - 117
+     - 259
+     - 673
+     - 810
+     - 981
+
+Each figure counts cycles from that codeword's own end row. On the small build
+(eta = 4, n = 255) the same burst merges its last codeword 522 cycles after
+its end.
+
+Checker
+-------
+
+``crs_chase_chk`` asserts the queue bounds (no push into a full queue, no pop
+from an empty one, the entries of both queue heads equal to the hard result's),
+at most four busy contexts with the stage counters in order, a claim only for
+an allocation or a drop, a merge only for a claimed entry and only when no
+merge is outstanding, one answered merge per finished context, read data at
+most every other cycle, a start mark on every start row read, the solver lanes
+in lockstep with a reserved slot for every result, at most two codewords
+waiting for the check, and a winner's locator replaced only when the
+error-value pipeline is empty. ``crs_lrs_select_chk``
+asserts the fixed latency, the list order and the list bounds.

@@ -1,0 +1,233 @@
+"""Payload codewords with soft information, their rows, and what the Chase engine must merge."""
+
+from dataclasses import dataclass, field as dc_field
+
+from chase_model import chase, least_reliable
+
+SYN_DELAY = 6
+LRS_DELAY = 6
+HARD_DELAY = (100, 122)
+# last cycle in which a merge may leave the engine, counted from the start row
+LOCK_AFTER_START = 1010
+
+
+@dataclass
+class Codeword:
+    n: int
+    t: int
+    eta: int
+    soft_en: int
+    tag: int
+    recv: list
+    second: list
+    conf: list
+    note: str = ""
+    start: int = 0
+    end: int = 0
+    entry: int = 0
+    hard_at: int = 0
+    fail: bool = False
+    eligible: bool = False
+    dropped: bool = False
+    result: object = None
+    lrs: list = dc_field(default_factory=list)
+    syn: list = dc_field(default_factory=list)
+
+    def profile(self):
+        return dict(tag=self.tag, hbank=0, soft_en=self.soft_en, eta=self.eta, t=self.t,
+                    k=self.n - 2 * self.t, n=self.n)
+
+
+class Builder:
+    """Builds codewords of the kinds the tests need."""
+
+    def __init__(self, field, rng, eta_max):
+        self.f = field
+        self.rng = rng
+        self.eta_max = eta_max
+        self.max_value = field.order
+
+    def _value(self):
+        return self.rng.randrange(1, self.max_value + 1)
+
+    def _base(self, n, t, eta, soft_en=1, note=""):
+        message = [self.rng.randrange(self.max_value + 1) for _ in range(n - 2 * t)]
+        true = self.f.encode(message, n, t)
+        conf = [self.rng.choice([2, 3]) for _ in range(n)]
+        second = [v ^ (1 << self.rng.randrange(self.f.m)) for v in true]
+        cw = Codeword(n=n, t=t, eta=eta, soft_en=soft_en, tag=self.rng.randrange(256),
+                      recv=list(true), second=second, conf=conf, note=note)
+        return cw, true
+
+    def _err(self, cw, true, offset, second_true=False):
+        cw.recv[offset] = true[offset] ^ self._value()
+        cw.second[offset] = true[offset] if second_true else cw.recv[offset] ^ self._value()
+
+    def _free(self, used, n, count):
+        picks = []
+        while len(picks) < count:
+            offset = self.rng.randrange(n)
+            if offset not in used:
+                used.add(offset)
+                picks.append(offset)
+        return picks
+
+    def good(self, n, t, eta=0, soft_en=0):
+        cw, true = self._base(n, t, eta, soft_en, "good")
+        used = set()
+        for offset in self._free(used, n, self.rng.randint(0, t)):
+            self._err(cw, true, offset)
+        return cw
+
+    def rescuable(self, n, t, eta, extra, filler_conf=1, low_conf=(0,)):
+        """t hard errors plus extra errors on least-reliable symbols whose second is true."""
+        cw, true = self._base(n, t, eta, 1, f"rescue{extra}")
+        used = set()
+        for offset in self._free(used, n, extra):
+            self._err(cw, true, offset, second_true=True)
+            cw.conf[offset] = self.rng.choice(low_conf)
+        for offset in self._free(used, n, self.eta_max - extra):
+            cw.conf[offset] = filler_conf
+            cw.second[offset] = cw.recv[offset] ^ self._value()
+        for offset in self._free(used, n, t):
+            self._err(cw, true, offset)
+        return cw
+
+    def hopeless(self, n, t, eta):
+        cw, true = self._base(n, t, eta, 1, "hopeless")
+        used = set()
+        for offset in self._free(used, n, min(n, t + eta + 3)):
+            self._err(cw, true, offset)
+            if self.rng.random() < 0.5:
+                cw.conf[offset] = self.rng.choice([0, 1])
+        return cw
+
+    def tie(self, n, t, eta):
+        """Two codewords with equal scores: pattern {X} reaches c2, {X, Y} reaches c1."""
+        assert eta >= 2
+        cw, c1 = self._base(n, t, eta, 1, "tie")
+        gen = self.f.generator(t)
+        span = len(gen)
+        at = self.rng.randrange(0, n - span + 1)
+        diff = [0] * n
+        for index, value in enumerate(gen):
+            diff[at + index] = value
+        assert all(diff[at:at + span]), "generator has a zero coefficient"
+        c2 = [a ^ b for a, b in zip(c1, diff)]
+        support = list(range(at, at + span))
+        self.rng.shuffle(support)
+        near_c2 = support[:t + 1]
+        near_c1 = support[t + 1:]
+        for offset in near_c2:
+            cw.recv[offset] = c2[offset]
+            cw.conf[offset] = 3
+        y = near_c2[0]
+        cw.conf[y] = 0
+        cw.second[y] = c1[y]
+        for offset in near_c1:
+            cw.conf[offset] = 3
+        used = set(support)
+        x = self._free(used, n, 1)[0]
+        cw.recv[x] = c1[x] ^ self._value()
+        cw.second[x] = c1[x]
+        cw.conf[x] = 0
+        for offset in self._free(used, n, self.eta_max - 2):
+            cw.conf[offset] = 1
+            cw.second[offset] = cw.recv[offset] ^ self._value()
+        return cw
+
+    def flip_root(self, n, t, eta):
+        """A least-reliable symbol in error whose second is wrong too, so decodes correct it."""
+        cw, true = self._base(n, t, eta, 1, "flip_root")
+        used = set()
+        x = self._free(used, n, 1)[0]
+        self._err(cw, true, x, second_true=True)
+        cw.conf[x] = 0
+        z = self._free(used, n, 1)[0]
+        self._err(cw, true, z, second_true=False)
+        cw.conf[z] = 0
+        for offset in self._free(used, n, self.eta_max - 2):
+            cw.conf[offset] = 1
+            cw.second[offset] = cw.recv[offset] ^ self._value()
+        for offset in self._free(used, n, t - 1):
+            self._err(cw, true, offset)
+        return cw
+
+
+class Stream:
+    """Rows of the codewords, one a cycle, and the timing of every unit's result."""
+
+    def __init__(self, field, rng, width, eta_max):
+        self.f = field
+        self.rng = rng
+        self.w = width
+        self.eta_max = eta_max
+        self.rows = []
+        self.lane = width
+        self.codewords = []
+        self.entry = 0
+        self.last_hard = 0
+
+    def _row(self, valid=True):
+        row = dict(valid=int(valid), conf=[self.rng.randrange(4) for _ in range(self.w)],
+                   side=dict(valid=int(valid)))
+        self.rows.append(row)
+        return row
+
+    def idle(self, count):
+        for _ in range(count):
+            self._row(valid=False)
+        self.lane = self.w
+
+    def add(self, cw, split=True, idles=0):
+        w = self.w
+        if not split or self.lane >= w:
+            self._row()
+            self.lane = self.rng.randrange(w)
+        row = self.rows[-1]
+        row["side"].update(sop=1, sop_idx=self.lane)
+        cw.start = len(self.rows) - 1
+        boundaries = list(range(1, cw.n // w))
+        idle_at = sorted(self.rng.sample(boundaries, min(idles, len(boundaries))))
+        for offset in range(cw.n):
+            if self.lane >= w:
+                while idle_at and idle_at[0] * w <= offset:
+                    idle_at.pop(0)
+                    self._row(valid=False)
+                self._row()
+                self.lane = 0
+            row = self.rows[-1]
+            row["conf"][self.lane] = cw.conf[offset]
+            self.lane += 1
+        row["side"].update(eop=1, eop_idx=self.lane - 1)
+        cw.end = len(self.rows) - 1
+        cw.entry = self.entry
+        self.entry = (self.entry + 1) % 256
+        hard = max(cw.end + self.rng.randint(*HARD_DELAY), self.last_hard + 1)
+        assert hard - cw.end <= 128
+        cw.hard_at = self.last_hard = hard
+        self._expect(cw)
+        self.codewords.append(cw)
+
+    def _expect(self, cw):
+        f = self.f
+        cw.syn = f.syndromes(cw.recv, cw.n)
+        order = least_reliable(cw.conf, self.eta_max)
+        cw.lrs = [dict(offset=j, hard=cw.recv[j], second=cw.second[j], conf=cw.conf[j])
+                  for j in order]
+        cw.fail = f.hard_decode(cw.syn, cw.n, cw.t) is None
+        cw.eligible = cw.fail and cw.soft_en == 1 and cw.eta > 0
+        if cw.eligible:
+            cw.result = chase(f, cw.recv, cw.second, cw.conf, cw.n, cw.t, cw.eta)
+
+    def desc(self, cw):
+        """Descriptor the engine must merge for an eligible codeword."""
+        prof = cw.profile()
+        if cw.result is None:
+            return dict(prof=prof, fail=1, rescued=0, lowconf=0, ncorr=0, corr=[])
+        _, _, net = cw.result
+        return dict(prof=prof, fail=0, rescued=1, lowconf=0, ncorr=len(net),
+                    corr=[dict(offset=j, value=v) for j, v in net])
+
+    def lock(self, cw):
+        return cw.start + LOCK_AFTER_START

@@ -1,0 +1,63 @@
+"""Unit tests of crs_chase on the large and small builds."""
+
+import json
+import sys
+from pathlib import Path
+
+import galois
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+
+from common.runner import LARGE, SMALL, rtl, run  # noqa: E402
+
+CHASE = ["pow", "eval", "rows", "pre", "lane", "lanes", "forney", "check", "win"]
+
+
+def sources():
+    return [
+        rtl("rtl/pkg/crs_pkg.sv"),
+        rtl("rtl/pkg/crs_gf_pkg.sv"),
+        rtl("rtl/common/crs_gf_mul.sv"),
+        rtl("rtl/common/crs_gf_inv.sv"),
+        rtl("rtl/ram/crs_ram_tp.sv"),
+        rtl("rtl/rx/crs_bm.sv"),
+    ] + [rtl(f"rtl/rx/crs_chase_{name}.sv") for name in CHASE] + [
+        rtl("rtl/rx/crs_chase.sv"),
+        rtl("rtl/chk/crs_chase_chk.sv"),
+    ]
+
+
+def builds():
+    other_poly = int(list(galois.primitive_polys(2, 8))[1])
+    # the large build runs fewer random bursts and leaves the context-full case to the
+    # small ones, whose logic does not depend on the field, to keep its run short
+    return {
+        "large": (LARGE, 3, ["random_rescue", "special_cases", "burst_budget"]),
+        "small": (SMALL, 6, None),
+        "small_alt": (dict(SMALL, GF_POLY=other_poly, FCR=0), 4,
+                      ["random_rescue", "special_cases"]),
+    }
+
+
+@pytest.mark.parametrize("build", ["large", "small", "small_alt"])
+def test_chase(build):
+    params, bursts, tests = builds()[build]
+    params = dict(params)
+    cfg = dict(params, SEED=71 + ["large", "small", "small_alt"].index(build), BURSTS=bursts)
+    run(
+        toplevel="crs_chase",
+        test_module="chase_tb",
+        test_dir=HERE,
+        sources=sources(),
+        build_name=f"../chase/chase_{build}",
+        parameters=params,
+        testcase=tests,
+        build_args=["-CFLAGS", "-O0"],
+        extra_env={
+            "CRS_CHASE_CFG": json.dumps(cfg),
+            # galois compiles its own asserts with numba, so only the bench is rewritten
+            "COCOTB_REWRITE_ASSERTION_FILES": "chase_tb.py chase_traffic.py",
+        },
+    )

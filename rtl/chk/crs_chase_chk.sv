@@ -1,0 +1,224 @@
+module crs_chase_chk
+  import crs_pkg::*;
+(
+    input logic clk,
+    // disable iff samples the asynchronous reset by design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic              chase_queue_claim_valid_q,
+    input logic [QIDX_W-1:0] chase_queue_claim_entry_q,
+    input logic              chase_queue_merge_valid_q,
+    input logic [QIDX_W-1:0] chase_queue_merge_entry_q,
+    input logic              queue_chase_merge_ack_q,
+    input logic              queue_chase_merge_drop_q,
+    input logic              delay_chase_rd_valid_q,
+
+    // waiting syndromes and lists
+    input logic              syn_fifo_push,
+    input logic              lrs_fifo_push,
+    input logic              fifo_pop,
+    input logic [       4:0] syn_count_q,
+    input logic [       4:0] lrs_count_q,
+    input logic              hard_valid_s1,
+    input logic [QIDX_W-1:0] hard_entry_s1,
+    input logic [QIDX_W-1:0] syn_head_entry,
+    input logic [QIDX_W-1:0] lrs_head_entry,
+
+    // contexts
+    input logic       alloc,
+    input logic       drop,
+    input logic [2:0] alloc_cnt_q,
+    input logic [2:0] pre_cnt_q,
+    input logic [2:0] lane_cnt_q,
+    input logic [2:0] done_cnt_q,
+    input logic       win_done,
+
+    // row reader and lanes
+    input logic       reader_busy,
+    input logic       reader_start,
+    input logic       row_start,
+    input logic       row_start_sop,
+    input logic [7:0] bm_valid,
+    input logic [7:0] lane_valid,
+    input logic [1:0] reserved_q,
+    input logic [1:0] filled_q,
+    input logic       bm_done,
+
+    // winner stage
+    input logic [1:0] result_count_q,
+    input logic       result_push,
+    input logic [1:0] forney_markers_q,
+    input logic       winner_solved,
+    input logic       winner_solving
+);
+
+  localparam int unsigned Ctxs = 4;
+  localparam int unsigned FifoDepth = 16;
+
+  // waiting results
+  syn_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_fifo_push && !fifo_pop |-> int'(syn_count_q) < FifoDepth)
+  else $error("syndrome queue overflow");
+
+  lrs_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrs_fifo_push && !fifo_pop |-> int'(lrs_count_q) < FifoDepth)
+  else $error("least-reliable list queue overflow");
+
+  fifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_pop |-> (syn_count_q != '0) && (lrs_count_q != '0))
+  else $error("hard result without syndromes or list");
+
+  head_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hard_valid_s1 |-> (syn_head_entry == hard_entry_s1) && (lrs_head_entry == hard_entry_s1))
+  else
+    $error(
+        "hard result for entry %0d meets syndromes of %0d and list of %0d",
+        hard_entry_s1,
+        syn_head_entry,
+        lrs_head_entry
+    );
+
+  // context accounting
+  logic [2:0] busy;
+
+  assign busy = alloc_cnt_q - done_cnt_q;
+
+  context_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(busy) <= Ctxs);
+
+  stage_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (3'(lane_cnt_q - done_cnt_q) <= 3'(pre_cnt_q - done_cnt_q)) &&
+      (3'(pre_cnt_q - done_cnt_q) <= busy));
+
+  alloc_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc && drop));
+
+  claim_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) chase_queue_claim_valid_q |-> $past(
+      alloc || drop
+  ));
+
+  // every claimed entry is merged at most once, and only after its claim
+  logic [QUEUE_DEPTH-1:0] claimed_q;
+  logic                   merge_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_q    <= '0;
+      merge_open_q <= 1'b0;
+    end else begin
+      if (chase_queue_merge_valid_q) begin
+        claimed_q[chase_queue_merge_entry_q] <= 1'b0;
+      end
+      if (chase_queue_claim_valid_q) begin
+        claimed_q[chase_queue_claim_entry_q] <= 1'b1;
+      end
+      if (chase_queue_merge_valid_q) begin
+        merge_open_q <= 1'b1;
+      end else if (queue_chase_merge_ack_q || queue_chase_merge_drop_q) begin
+        merge_open_q <= 1'b0;
+      end
+    end
+  end
+
+  merge_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chase_queue_merge_valid_q |-> claimed_q[chase_queue_merge_entry_q])
+  else $error("merge for entry %0d, which holds no claim", chase_queue_merge_entry_q);
+
+  merge_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) chase_queue_merge_valid_q |-> !merge_open_q);
+
+  answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_chase_merge_ack_q || queue_chase_merge_drop_q) |-> merge_open_q);
+
+  one_merge_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_done |-> merge_open_q && (queue_chase_merge_ack_q || queue_chase_merge_drop_q));
+
+  // read port and row reader
+  return_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delay_chase_rd_valid_q |=> !delay_chase_rd_valid_q);
+
+  reader_idle_start :
+  assert property (@(posedge clk) disable iff (!rst_n) reader_start |-> !reader_busy);
+
+  start_row_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> row_start_sop)
+  else $error("start row of a codeword carries no start mark");
+
+  // solver lanes run in lockstep and every result has a reserved slot
+  lockstep_solvers :
+  assert property (@(posedge clk) disable iff (!rst_n) (bm_valid == '0) || (bm_valid == '1));
+
+  lockstep_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_valid == '0) || (lane_valid == '1));
+
+  slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= 2);
+
+  result_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bm_done |-> (2'(filled_q[0]) + 2'(filled_q[1]) < reserved_q));
+
+  // winner stage: two results at most wait for the check, and a winner's locator is
+  // replaced only when the error-value pipeline holds no codeword
+  result_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) result_push |-> (result_count_q < 2'd2));
+
+  locator_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      winner_solved |-> winner_solving && (forney_markers_q == '0));
+
+endmodule
+
+bind crs_chase crs_chase_chk u_crs_chase_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .chase_queue_claim_valid_q(chase_queue_claim_valid_q),
+    .chase_queue_claim_entry_q(chase_queue_claim_entry_q),
+    .chase_queue_merge_valid_q(chase_queue_merge_valid_q),
+    .chase_queue_merge_entry_q(chase_queue_merge_q.entry),
+    .queue_chase_merge_ack_q  (queue_chase_merge_ack_q),
+    .queue_chase_merge_drop_q (queue_chase_merge_drop_q),
+    .delay_chase_rd_valid_q   (delay_chase_rd_valid_q),
+    .syn_fifo_push            (syn_fifo_push),
+    .lrs_fifo_push            (lrs_fifo_push),
+    .fifo_pop                 (fifo_pop),
+    .syn_count_q              (syn_count_q),
+    .lrs_count_q              (lrs_count_q),
+    .hard_valid_s1            (hard_valid_s1),
+    .hard_entry_s1            (hard_entry_s1),
+    .syn_head_entry           (syn_head.ctx.entry),
+    .lrs_head_entry           (lrs_head.entry),
+    .alloc                    (alloc),
+    .drop                     (drop),
+    .alloc_cnt_q              (alloc_cnt_q),
+    .pre_cnt_q                (pre_cnt_q),
+    .lane_cnt_q               (lane_cnt_q),
+    .done_cnt_q               (done_cnt_q),
+    .win_done                 (win_done),
+    .reader_busy              (reader_busy),
+    .reader_start             (pre_grant || pass_grant),
+    .row_start                (u_rows.row_start),
+    .row_start_sop            (u_rows.row_side.sop),
+    .bm_valid                 (u_lanes.bm_valid),
+    .lane_valid               (u_lanes.lane_valid),
+    .reserved_q               (u_lanes.reserved_q),
+    .filled_q                 (u_lanes.filled_q),
+    .bm_done                  (u_lanes.bm_done),
+    .result_count_q           (u_win.results),
+    .result_push              (u_win.value_marker),
+    .forney_markers_q         (u_win.forney_markers_q),
+    .winner_solved            (u_win.solved),
+    .winner_solving           (u_win.state_q == 2'd1)
+);

@@ -1,0 +1,61 @@
+module crs_lrs_select_chk
+  import crs_pkg::*;
+#(
+    parameter int unsigned ETA_MAX = 5
+) (
+    input logic clk,
+    // disable iff samples the asynchronous reset by design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic                   lrs_chase_valid_q,
+    input crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q,
+
+    input logic                                          emit_s0,
+    input logic                                          open_q,
+    input logic [(1<<CONF_W)-1:0][$clog2(ETA_MAX+1)-1:0] list_count_q
+);
+
+  localparam int unsigned Latency = 6;
+
+  // fixed latency from the end row
+  end_to_list :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_s0 |-> ##Latency lrs_chase_valid_q);
+
+  list_from_end :
+  assert property (@(posedge clk) disable iff (!rst_n) lrs_chase_valid_q |-> $past(
+      emit_s0, Latency
+  ));
+
+  only_open :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_s0 |-> open_q);
+
+  // lowest confidence first, earlier symbol first among equals
+  for (genvar slot = 1; slot < ETA_MAX; slot++) begin : g_order
+    list_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lrs_chase_valid_q |-> (lrs_chase_list_q[slot-1].conf < lrs_chase_list_q[slot].conf) ||
+        ((lrs_chase_list_q[slot-1].conf == lrs_chase_list_q[slot].conf) &&
+         (lrs_chase_list_q[slot-1].offset < lrs_chase_list_q[slot].offset)))
+    else $error("least-reliable list out of order at slot %0d", slot);
+  end
+
+  for (genvar level = 0; level < (1 << CONF_W); level++) begin : g_count
+    count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(list_count_q[level]) <= ETA_MAX);
+  end
+
+endmodule
+
+bind crs_lrs_select crs_lrs_select_chk #(
+    .ETA_MAX(ETA_MAX)
+) u_crs_lrs_select_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lrs_chase_valid_q(lrs_chase_valid_q),
+    .lrs_chase_list_q (lrs_chase_list_q),
+    .emit_s0          (emit_s0),
+    .open_q           (open_q),
+    .list_count_q     (list_count_q)
+);

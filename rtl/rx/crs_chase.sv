@@ -1,0 +1,500 @@
+module crs_chase
+  import crs_pkg::*;
+#(
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned BEAT_SYMS = 48,
+    parameter  int unsigned N_MAX     = 1023,
+    parameter  int unsigned ETA_MAX   = 5,
+    parameter  int unsigned GF_POLY   = 32'h409,
+    parameter  int unsigned FCR       = 1,
+    localparam int unsigned ConfW     = BEAT_SYMS * CONF_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                  syn_chase_valid_q,
+    input logic          [PAR_MAX-1:0][GF_M-1:0] syn_chase_syn_q,
+    input crs_hard_ctx_t                         syn_chase_ctx_q,
+
+    input logic                   lrs_chase_valid_q,
+    input crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q,
+    input logic     [ QIDX_W-1:0] lrs_chase_entry_q,
+
+    input logic                   chien_chase_valid_q,
+    input logic      [QIDX_W-1:0] chien_chase_entry_q,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the failure flag of the hard result is needed
+    input crs_desc_t              chien_chase_desc_q,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic                                 chase_delay_rd_valid,
+    output logic          [ROW_W-1:0]            chase_delay_rd_row,
+    input  logic                                 delay_chase_rd_ready_q,
+    input  logic                                 delay_chase_rd_valid_q,
+    input  logic          [      1:0][ConfW-1:0] delay_chase_rd_conf_q,
+    input  crs_row_side_t [      1:0]            delay_chase_rd_side_q,
+
+    output logic                    chase_queue_claim_valid_q,
+    output logic       [QIDX_W-1:0] chase_queue_claim_entry_q,
+    output logic                    chase_queue_merge_valid_q,
+    output crs_merge_t              chase_queue_merge_q,
+    input  logic                    queue_chase_merge_ack_q,
+    input  logic                    queue_chase_merge_drop_q
+);
+
+  localparam int unsigned W = BEAT_SYMS;
+  localparam int unsigned Ctxs = 4;
+  localparam int unsigned CtxW = $clog2(Ctxs);
+  localparam int unsigned CntW = CtxW + 1;
+  localparam int unsigned BaseW = N_W + 1;
+  localparam int unsigned RowsMax = (N_MAX + 2 * W - 2) / W;
+  localparam int unsigned RowsW = $clog2(RowsMax + 1);
+  localparam int unsigned FifoDepth = 16;
+  localparam int unsigned FifoPtrW = $clog2(FifoDepth);
+  localparam int unsigned FifoCountW = FifoPtrW + 1;
+
+  if (N_MAX + W > (1 << BaseW) || W > (1 << IDX_W) || GF_M > SYM_W_MAX ||
+      ETA_MAX > ETA_MAX_ALL || ETA_MAX < 1) begin : g_check
+    $error("crs_chase: unsupported parameters");
+  end
+
+  typedef logic [GF_M-1:0] sym_t;
+  typedef sym_t [PAR_MAX-1:0] syn_t;
+  typedef syn_t [ETA_MAX-1:0] contrib_t;
+
+  typedef struct packed {
+    crs_hard_ctx_t ctx;
+    syn_t          syn;
+  } syn_entry_t;
+
+  typedef struct packed {
+    logic [QIDX_W-1:0]      entry;
+    crs_lrs_t [ETA_MAX-1:0] list;
+  } lrs_entry_t;
+
+  // syndromes and lists wait for their hard result
+  logic                        syn_fifo_push;
+  logic                        lrs_fifo_push;
+  logic                        fifo_pop;
+  logic       [  FifoPtrW-1:0] syn_wr_ptr_q;
+  logic       [  FifoPtrW-1:0] lrs_wr_ptr_q;
+  logic       [  FifoPtrW-1:0] rd_ptr_q;
+  logic       [FifoCountW-1:0] syn_count_q;
+  logic       [FifoCountW-1:0] lrs_count_q;
+  syn_entry_t                  syn_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // the entry is compared by the bound checker only
+  lrs_entry_t                  lrs_head;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign syn_fifo_push = syn_chase_valid_q;
+  assign lrs_fifo_push = lrs_chase_valid_q;
+  assign fifo_pop = chien_chase_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syn_wr_ptr_q <= '0;
+      lrs_wr_ptr_q <= '0;
+      rd_ptr_q     <= '0;
+      syn_count_q  <= '0;
+      lrs_count_q  <= '0;
+    end else begin
+      if (syn_fifo_push) begin
+        syn_wr_ptr_q <= syn_wr_ptr_q + 1'b1;
+      end
+      if (lrs_fifo_push) begin
+        lrs_wr_ptr_q <= lrs_wr_ptr_q + 1'b1;
+      end
+      if (fifo_pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      syn_count_q <= syn_count_q + FifoCountW'(syn_fifo_push) - FifoCountW'(fifo_pop);
+      lrs_count_q <= lrs_count_q + FifoCountW'(lrs_fifo_push) - FifoCountW'(fifo_pop);
+    end
+  end
+
+  crs_ram_tp #(
+      .WIDTH($bits(syn_entry_t)),
+      .DEPTH(FifoDepth)
+  ) u_syn_fifo (
+      .clk    (clk),
+      .wr_en  (syn_fifo_push),
+      .wr_addr(syn_wr_ptr_q),
+      .wr_data({syn_chase_ctx_q, syn_chase_syn_q}),
+      .rd_en  (fifo_pop),
+      .rd_addr(rd_ptr_q),
+      .rd_data(syn_head)
+  );
+
+  crs_ram_tp #(
+      .WIDTH($bits(lrs_entry_t)),
+      .DEPTH(FifoDepth)
+  ) u_lrs_fifo (
+      .clk    (clk),
+      .wr_en  (lrs_fifo_push),
+      .wr_addr(lrs_wr_ptr_q),
+      .wr_data({lrs_chase_entry_q, lrs_chase_list_q}),
+      .rd_en  (fifo_pop),
+      .rd_addr(rd_ptr_q),
+      .rd_data(lrs_head)
+  );
+
+  // hard result: claim every eligible failure, start a context when one is free
+  logic              hard_valid_s1;
+  logic              hard_fail_s1;
+  logic [QIDX_W-1:0] hard_entry_s1;
+  logic              eligible_s1;
+  logic              alloc;
+  // verilator lint_off UNUSEDSIGNAL
+  // counted by the bound checker only
+  logic              drop;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [  CntW-1:0] alloc_cnt_q;
+  logic [  CntW-1:0] pre_cnt_q;
+  logic [  CntW-1:0] lane_cnt_q;
+  logic [  CntW-1:0] done_cnt_q;
+  logic [  CntW-1:0] busy;
+  logic              win_done;
+
+  assign busy = alloc_cnt_q - done_cnt_q;
+  assign eligible_s1 = hard_valid_s1 && hard_fail_s1 && syn_head.ctx.prof.soft_en &&
+      (syn_head.ctx.prof.eta != '0);
+  assign alloc = eligible_s1 && (busy != CntW'(Ctxs));
+  assign drop = eligible_s1 && (busy == CntW'(Ctxs));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_valid_s1 <= 1'b0;
+    end else begin
+      hard_valid_s1 <= chien_chase_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chien_chase_valid_q) begin
+      hard_fail_s1  <= chien_chase_desc_q.fail;
+      hard_entry_s1 <= chien_chase_entry_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_queue_claim_valid_q <= 1'b0;
+      chase_queue_claim_entry_q <= '0;
+    end else begin
+      chase_queue_claim_valid_q <= eligible_s1;
+      if (eligible_s1) begin
+        chase_queue_claim_entry_q <= hard_entry_s1;
+      end
+    end
+  end
+
+  // context slots, used in order
+  logic [CtxW-1:0] alloc_slot;
+  logic [CtxW-1:0] pre_slot;
+
+  assign alloc_slot = alloc_cnt_q[CtxW-1:0];
+  assign pre_slot   = pre_cnt_q[CtxW-1:0];
+
+  crs_profile_t [Ctxs-1:0]                          ctx_prof_q;
+  logic         [Ctxs-1:0][ QIDX_W-1:0]             ctx_entry_q;
+  logic         [Ctxs-1:0][  ROW_W-1:0]             ctx_start_row_q;
+  logic         [Ctxs-1:0][ETA_MAX-1:0][   N_W-1:0] ctx_offset_q;
+  sym_t         [Ctxs-1:0][ETA_MAX-1:0]             ctx_delta_q;
+  logic         [Ctxs-1:0][ETA_MAX-1:0][CONF_W-1:0] ctx_conf_q;
+  logic         [Ctxs-1:0][ETA_MAX-1:0][ BaseW-1:0] ctx_pos_q;
+  logic         [Ctxs-1:0][  IDX_W-1:0]             ctx_sop_idx_q;
+  logic         [Ctxs-1:0][  IDX_W-1:0]             ctx_eop_idx_q;
+  logic         [Ctxs-1:0][  RowsW-1:0]             ctx_rows_q;
+  logic         [Ctxs-1:0]                          ctx_ok_q;
+  logic         [Ctxs-1:0][ETA_MAX-1:0]             ctx_pattern_q;
+  syn_t         [Ctxs-1:0]                          ctx_syn_q;
+  contrib_t     [Ctxs-1:0]                          ctx_contrib_q;
+  logic         [Ctxs-1:0][    T_W-1:0]             ctx_t;
+  logic         [Ctxs-1:0][  ETA_W-1:0]             ctx_eta;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Ctxs; slot++) begin
+      ctx_t[slot]   = ctx_prof_q[slot].t;
+      ctx_eta[slot] = ctx_prof_q[slot].eta;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      ctx_prof_q[alloc_slot]      <= syn_head.ctx.prof;
+      ctx_entry_q[alloc_slot]     <= hard_entry_s1;
+      ctx_start_row_q[alloc_slot] <= syn_head.ctx.start_row;
+      for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+        ctx_offset_q[alloc_slot][lrs] <= lrs_head.list[lrs].offset;
+        ctx_delta_q[alloc_slot][lrs]  <= GF_M'(lrs_head.list[lrs].hard ^ lrs_head.list[lrs].second);
+        ctx_conf_q[alloc_slot][lrs]   <= lrs_head.list[lrs].conf;
+      end
+    end
+  end
+
+  // row reader, shared by start reads and lane passes
+  logic             reader_busy;
+  logic             pre_req;
+  logic             pass_req;
+  logic             pre_grant;
+  logic             pass_grant;
+  logic             owner_pass_q;
+  logic [ CtxW-1:0] pass_slot;
+  logic             row_valid;
+  logic             row_first;
+  logic             row_last;
+  logic [ConfW-1:0] row_conf;
+  logic [    W-1:0] row_mask;
+  logic [BaseW-1:0] row_base;
+  logic [RowsW-1:0] row_count;
+  logic [IDX_W-1:0] row_sop_idx;
+  logic [IDX_W-1:0] row_eop_idx;
+
+  assign pre_grant  = pre_req && !reader_busy;
+  assign pass_grant = pass_req && !reader_busy && !pre_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_pass_q <= 1'b0;
+    end else if (pre_grant || pass_grant) begin
+      owner_pass_q <= pass_grant;
+    end
+  end
+
+  crs_chase_rows #(
+      .BEAT_SYMS(W),
+      .ROWS_W   (RowsW)
+  ) u_rows (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_start         (pre_grant || pass_grant),
+      .in_first_only    (pre_grant),
+      .in_row           (pre_grant ? ctx_start_row_q[pre_slot] : ctx_start_row_q[pass_slot]),
+      .out_busy         (reader_busy),
+      .out_rd_valid_q   (chase_delay_rd_valid),
+      .out_rd_row_q     (chase_delay_rd_row),
+      .in_rd_ready      (delay_chase_rd_ready_q),
+      .in_rd_valid      (delay_chase_rd_valid_q),
+      .in_rd_conf       (delay_chase_rd_conf_q),
+      .in_rd_side       (delay_chase_rd_side_q),
+      .out_row_valid_q  (row_valid),
+      .out_row_first_q  (row_first),
+      .out_row_last_q   (row_last),
+      .out_row_conf_q   (row_conf),
+      .out_row_mask_q   (row_mask),
+      .out_row_base_q   (row_base),
+      .out_row_count_q  (row_count),
+      .out_row_sop_idx_q(row_sop_idx),
+      .out_row_eop_idx_q(row_eop_idx)
+  );
+
+  // start read and flip contributions
+  typedef enum logic [1:0] {
+    PRE_IDLE = 2'd0,
+    PRE_READ = 2'd1,
+    PRE_ROW  = 2'd2,
+    PRE_RUN  = 2'd3
+  } pre_state_e;
+
+  pre_state_e                       pre_state_q;
+  logic                             pre_start;
+  logic                             pre_col_valid;
+  logic       [$clog2(PAR_MAX)-1:0] pre_col;
+  sym_t                             pre_syn;
+  sym_t       [        ETA_MAX-1:0] pre_contrib;
+  logic                             pre_done;
+
+  assign pre_req   = (pre_state_q == PRE_READ);
+  assign pre_start = (pre_state_q == PRE_ROW) && row_valid && !owner_pass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_state_q <= PRE_IDLE;
+      pre_cnt_q   <= '0;
+    end else begin
+      unique case (pre_state_q)
+        PRE_IDLE: begin
+          if (pre_cnt_q != alloc_cnt_q) begin
+            pre_state_q <= PRE_READ;
+          end
+        end
+        PRE_READ: begin
+          if (pre_grant) begin
+            pre_state_q <= PRE_ROW;
+          end
+        end
+        PRE_ROW: begin
+          if (pre_start) begin
+            pre_state_q <= PRE_RUN;
+          end
+        end
+        PRE_RUN: begin
+          if (pre_done) begin
+            pre_state_q <= PRE_IDLE;
+            pre_cnt_q   <= pre_cnt_q + 1'b1;
+          end
+        end
+        default: begin
+          pre_state_q <= PRE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pre_start) begin
+      ctx_sop_idx_q[pre_slot] <= row_sop_idx;
+      for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+        ctx_pos_q[pre_slot][lrs] <= BaseW'(ctx_offset_q[pre_slot][lrs]) + BaseW'(row_sop_idx);
+      end
+    end
+  end
+
+  crs_chase_pre #(
+      .GF_M   (GF_M),
+      .GF_POLY(GF_POLY),
+      .FCR    (FCR),
+      .ETA_MAX(ETA_MAX)
+  ) u_pre (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_start       (pre_start),
+      .in_n           (ctx_prof_q[pre_slot].n),
+      .in_sop_idx     (row_sop_idx),
+      .in_offset      (ctx_offset_q[pre_slot]),
+      .in_delta       (ctx_delta_q[pre_slot]),
+      .in_syn         (ctx_syn_q[pre_slot]),
+      .out_col_valid_q(pre_col_valid),
+      .out_col_q      (pre_col),
+      .out_syn_q      (pre_syn),
+      .out_contrib_q  (pre_contrib),
+      .out_done_q     (pre_done)
+  );
+
+  // scaled syndromes: the raw ones at allocation, replaced column by column
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      ctx_syn_q[alloc_slot] <= syn_head.syn;
+    end
+    if (pre_col_valid) begin
+      ctx_syn_q[pre_slot][pre_col] <= pre_syn;
+      for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+        ctx_contrib_q[pre_slot][lrs][pre_col] <= pre_contrib[lrs];
+      end
+    end
+  end
+
+  // test patterns on the solver lanes
+  logic [   CtxW-1:0] issue_slot;
+  logic               lanes_done;
+  logic [   CtxW-1:0] lanes_done_slot;
+  logic               lanes_done_ok;
+  logic [ETA_MAX-1:0] lanes_done_pattern;
+
+  crs_chase_lanes #(
+      .GF_M     (GF_M),
+      .GF_POLY  (GF_POLY),
+      .BEAT_SYMS(W),
+      .ETA_MAX  (ETA_MAX),
+      .CTXS     (Ctxs)
+  ) u_lanes (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_pre_cnt        (pre_cnt_q),
+      .out_issue_slot    (issue_slot),
+      .in_issue_syn      (ctx_syn_q[issue_slot]),
+      .in_issue_contrib  (ctx_contrib_q[issue_slot]),
+      .in_ctx_t          (ctx_t),
+      .in_ctx_eta        (ctx_eta),
+      .in_ctx_pos        (ctx_pos_q),
+      .in_ctx_conf       (ctx_conf_q),
+      .out_pass_req      (pass_req),
+      .in_pass_grant     (pass_grant),
+      .out_pass_slot     (pass_slot),
+      .in_row_valid      (row_valid && owner_pass_q),
+      .in_row_first      (row_first),
+      .in_row_last       (row_last),
+      .in_row_conf       (row_conf),
+      .in_row_mask       (row_mask),
+      .in_row_base       (row_base),
+      .out_done_q        (lanes_done),
+      .out_done_slot_q   (lanes_done_slot),
+      .out_done_ok_q     (lanes_done_ok),
+      .out_done_pattern_q(lanes_done_pattern)
+  );
+
+  // the end of the codeword as the lanes read it, for the winner's walk
+  always_ff @(posedge clk) begin
+    if (row_valid && owner_pass_q && row_last) begin
+      ctx_eop_idx_q[pass_slot] <= row_eop_idx;
+      ctx_rows_q[pass_slot]    <= row_count;
+    end
+    if (lanes_done) begin
+      ctx_ok_q[lanes_done_slot]      <= lanes_done_ok;
+      ctx_pattern_q[lanes_done_slot] <= lanes_done_pattern;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_cnt_q <= '0;
+    end else if (lanes_done) begin
+      lane_cnt_q <= lane_cnt_q + 1'b1;
+    end
+  end
+
+  // winner, error values, check and merge
+  logic [CtxW-1:0] front_slot;
+
+  crs_chase_win #(
+      .GF_M     (GF_M),
+      .GF_POLY  (GF_POLY),
+      .BEAT_SYMS(W),
+      .ETA_MAX  (ETA_MAX),
+      .FCR      (FCR),
+      .ROWS_W   (RowsW),
+      .CTXS     (Ctxs)
+  ) u_win (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_lane_cnt      (lane_cnt_q),
+      .out_front_slot   (front_slot),
+      .in_ok            (ctx_ok_q[front_slot]),
+      .in_pattern       (ctx_pattern_q[front_slot]),
+      .in_syn           (ctx_syn_q[front_slot]),
+      .in_contrib       (ctx_contrib_q[front_slot]),
+      .in_t             (ctx_t[front_slot]),
+      .in_sop_idx       (ctx_sop_idx_q[front_slot]),
+      .in_eop_idx       (ctx_eop_idx_q[front_slot]),
+      .in_rows          (ctx_rows_q[front_slot]),
+      .in_pos           (ctx_pos_q[front_slot]),
+      .in_delta         (ctx_delta_q[front_slot]),
+      .in_ctx_syn       (ctx_syn_q),
+      .in_ctx_t         (ctx_t),
+      .in_ctx_sop_idx   (ctx_sop_idx_q),
+      .in_ctx_prof      (ctx_prof_q),
+      .in_ctx_entry     (ctx_entry_q),
+      .out_merge_valid_q(chase_queue_merge_valid_q),
+      .out_merge_q      (chase_queue_merge_q),
+      .in_merge_ack     (queue_chase_merge_ack_q),
+      .in_merge_drop    (queue_chase_merge_drop_q),
+      .out_done         (win_done)
+  );
+
+  // context accounting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_cnt_q <= '0;
+      done_cnt_q  <= '0;
+    end else begin
+      if (alloc) begin
+        alloc_cnt_q <= alloc_cnt_q + 1'b1;
+      end
+      if (win_done) begin
+        done_cnt_q <= done_cnt_q + 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,480 @@
+module crs_chase_win
+  import crs_pkg::*;
+  import crs_gf_pkg::*;
+#(
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned GF_POLY   = 32'h409,
+    parameter  int unsigned BEAT_SYMS = 48,
+    parameter  int unsigned ETA_MAX   = 5,
+    parameter  int unsigned FCR       = 1,
+    parameter  int unsigned ROWS_W    = 5,
+    parameter  int unsigned CTXS      = 4,
+    localparam int unsigned CtxW      = $clog2(CTXS),
+    localparam int unsigned CntW      = CtxW + 1,
+    localparam int unsigned BaseW     = N_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // contexts whose search has finished, and the one being solved and walked
+    input  logic [   CntW-1:0]                        in_lane_cnt,
+    output logic [   CtxW-1:0]                        out_front_slot,
+    input  logic                                      in_ok,
+    input  logic [ETA_MAX-1:0]                        in_pattern,
+    input  logic [PAR_MAX-1:0][   GF_M-1:0]           in_syn,
+    input  logic [ETA_MAX-1:0][PAR_MAX-1:0][GF_M-1:0] in_contrib,
+    input  logic [    T_W-1:0]                        in_t,
+    input  logic [  IDX_W-1:0]                        in_sop_idx,
+    input  logic [  IDX_W-1:0]                        in_eop_idx,
+    input  logic [ ROWS_W-1:0]                        in_rows,
+    input  logic [ETA_MAX-1:0][  BaseW-1:0]           in_pos,
+    input  logic [ETA_MAX-1:0][   GF_M-1:0]           in_delta,
+
+    // every context, for the check and the merge
+    input logic         [CTXS-1:0][PAR_MAX-1:0][GF_M-1:0] in_ctx_syn,
+    input logic         [CTXS-1:0][    T_W-1:0]           in_ctx_t,
+    input logic         [CTXS-1:0][  IDX_W-1:0]           in_ctx_sop_idx,
+    input crs_profile_t [CTXS-1:0]                        in_ctx_prof,
+    input logic         [CTXS-1:0][ QIDX_W-1:0]           in_ctx_entry,
+
+    output logic       out_merge_valid_q,
+    output crs_merge_t out_merge_q,
+    input  logic       in_merge_ack,
+    input  logic       in_merge_drop,
+    output logic       out_done
+);
+
+  localparam int unsigned W = BEAT_SYMS;
+
+  typedef logic [GF_M-1:0] sym_t;
+  typedef sym_t [T_MAX:0] poly_t;
+  typedef sym_t [GF_M-1:0] cols_t;
+
+  typedef enum logic [1:0] {
+    FRONT_IDLE  = 2'd0,
+    FRONT_SOLVE = 2'd1,
+    FRONT_WALK  = 2'd2
+  } state_e;
+
+  function automatic cols_t alpha_cols(input longint exponent);
+    cols_t cols;
+    gf_t   column;
+    column = gf_alpha_pow(exponent, GF_M, GF_POLY);
+    for (int unsigned bit_idx = 0; bit_idx < GF_M; bit_idx++) begin
+      cols[bit_idx] = GF_M'(column);
+      column = gf_xtime(column, GF_M, GF_POLY);
+    end
+    return cols;
+  endfunction
+
+  function automatic sym_t mul_cols(input sym_t x, input cols_t cols);
+    sym_t acc;
+    acc = '0;
+    for (int unsigned bit_idx = 0; bit_idx < GF_M; bit_idx++) begin
+      if (x[bit_idx]) acc = acc ^ cols[bit_idx];
+    end
+    return acc;
+  endfunction
+
+  function automatic cols_t [T_MAX:0] build_step();
+    cols_t [T_MAX:0] cols;
+    for (int unsigned term = 0; term <= T_MAX; term++) begin
+      cols[term] = alpha_cols(longint'(term) * longint'(W));
+    end
+    return cols;
+  endfunction
+
+  localparam cols_t [T_MAX:0] RowStep = build_step();
+
+  state_e            state_q;
+  logic   [CntW-1:0] front_cnt_q;
+  logic   [     1:0] forney_markers_q;
+  logic   [     1:0] results;
+  logic              start;
+  logic              resolve;
+  logic              solved;
+  logic              walk_end;
+  logic              skip;
+
+  // a winner is solved once the previous one has left the error-value pipeline,
+  // which frees its locator and evaluator, and two results at most wait for the check
+  assign out_front_slot = front_cnt_q[CtxW-1:0];
+  assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) &&
+      (forney_markers_q == '0) && (results != 2'd2);
+  assign resolve = start && in_ok;
+  assign skip = start && !in_ok;
+
+  // test syndromes of the winning pattern, solved once more
+  logic [PAR_MAX-1:0][GF_M-1:0] test_syn;
+
+  always_comb begin
+    test_syn = in_syn;
+    for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+      if (in_pattern[lrs]) begin
+        for (int unsigned index = 0; index < PAR_MAX; index++) begin
+          test_syn[index] = test_syn[index] ^ in_contrib[lrs][index];
+        end
+      end
+    end
+  end
+
+  poly_t                       bm_lambda;
+  logic  [T_MAX-1:0][GF_M-1:0] bm_omega;
+  // verilator lint_off UNUSEDSIGNAL
+  // the lanes already checked the register length, and no context is carried
+  logic  [  T_W-1:0]           bm_len;
+  logic                        bm_ctx;
+  // verilator lint_on UNUSEDSIGNAL
+
+  crs_bm #(
+      .GF_M          (GF_M),
+      .GF_POLY       (GF_POLY),
+      .PAR           (PAR_MAX),
+      .STAGES        (1),
+      .ITER_PER_STAGE(PAR_MAX),
+      .CTX_W         (1)
+  ) u_bm (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (resolve),
+      .in_syn      (test_syn),
+      .in_t        (in_t),
+      .in_ctx      (1'b0),
+      .out_valid_q (solved),
+      .out_lambda_q(bm_lambda),
+      .out_omega_q (bm_omega),
+      .out_len_q   (bm_len),
+      .out_ctx_q   (bm_ctx)
+  );
+
+  // sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= FRONT_IDLE;
+      front_cnt_q <= '0;
+    end else begin
+      unique case (state_q)
+        FRONT_IDLE: begin
+          if (resolve) begin
+            state_q <= FRONT_SOLVE;
+          end
+        end
+        FRONT_SOLVE: begin
+          if (solved) begin
+            state_q <= FRONT_WALK;
+          end
+        end
+        FRONT_WALK: begin
+          if (walk_end) begin
+            state_q <= FRONT_IDLE;
+          end
+        end
+        default: begin
+          state_q <= FRONT_IDLE;
+        end
+      endcase
+      if (skip || walk_end) begin
+        front_cnt_q <= front_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // locator and evaluator of the winner
+  poly_t                       lambda_q;
+  logic  [T_MAX-1:0][GF_M-1:0] omega_q;
+  poly_t                       walk_lambda_q;
+
+  always_ff @(posedge clk) begin
+    if (solved) begin
+      lambda_q <= bm_lambda;
+      omega_q  <= bm_omega;
+    end
+  end
+
+  // walk over the codeword's positions, one row at a time
+  logic [ ROWS_W-1:0]        row_q;
+  logic [  BaseW-1:0]        base_q;
+  logic                      row_avail;
+  logic                      load_row;
+  logic [      W-1:0]        row_mask;
+  logic [      W-1:0]        row_root;
+  logic [ETA_MAX-1:0][W-1:0] row_flip;
+  logic [      W-1:0]        row_any_flip;
+
+  assign row_avail = (state_q == FRONT_WALK) && (row_q != in_rows);
+
+  crs_chase_eval #(
+      .GF_M     (GF_M),
+      .GF_POLY  (GF_POLY),
+      .BEAT_SYMS(W)
+  ) u_eval (
+      .in_coef (walk_lambda_q),
+      .out_root(row_root)
+  );
+
+  always_comb begin
+    row_any_flip = '0;
+    for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+      logic [BaseW-1:0] delta;
+      delta = in_pos[lrs] - base_q;
+      for (int unsigned lane = 0; lane < W; lane++) begin
+        row_flip[lrs][lane] = in_pattern[lrs] && (delta == BaseW'(lane));
+      end
+      row_any_flip = row_any_flip | row_flip[lrs];
+    end
+    for (int unsigned lane = 0; lane < W; lane++) begin
+      row_mask[lane] = ((row_q != '0) || (IDX_W'(lane) >= in_sop_idx)) &&
+          ((row_q != in_rows - 1'b1) || (IDX_W'(lane) <= in_eop_idx));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_q  <= '0;
+      base_q <= '0;
+    end else if (solved) begin
+      row_q  <= '0;
+      base_q <= '0;
+    end else if (load_row) begin
+      row_q  <= row_q + 1'b1;
+      base_q <= base_q + BaseW'(W);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (solved) begin
+      walk_lambda_q <= bm_lambda;
+    end else if (load_row) begin
+      for (int unsigned term = 0; term <= T_MAX; term++) begin
+        walk_lambda_q[term] <= mul_cols(walk_lambda_q[term], RowStep[term]);
+      end
+    end
+  end
+
+  // picker: the lowest remaining position of the held row each cycle
+  logic                      held_valid_q;
+  logic [      W-1:0]        held_events_q;
+  logic [      W-1:0]        held_root_q;
+  logic [ETA_MAX-1:0][W-1:0] held_flip_q;
+  logic [  BaseW-1:0]        held_base_q;
+  logic [      W-1:0]        rest;
+  logic [      W-1:0]        lowest;
+  logic                      pick;
+  logic                      held_free;
+  logic                      marker;
+
+  assign pick = held_valid_q && (held_events_q != '0);
+  assign rest = held_events_q & (held_events_q - 1'b1);
+  assign lowest = held_events_q & ~rest;
+  assign held_free = !held_valid_q || (rest == '0);
+  assign load_row = row_avail && held_free;
+  assign marker = ((state_q == FRONT_WALK) && (row_q == in_rows) && !pick) || skip;
+  assign walk_end = marker;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else if (load_row) begin
+      held_valid_q <= 1'b1;
+    end else if (held_free) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_row) begin
+      held_events_q <= (row_root & row_mask) | row_any_flip;
+      held_root_q   <= row_root & row_mask;
+      held_flip_q   <= row_flip;
+      held_base_q   <= base_q;
+    end else if (pick) begin
+      held_events_q <= rest;
+    end
+  end
+
+  // event of the picked position
+  logic [$clog2(W)-1:0] pick_lane;
+  logic                 pick_root;
+  logic                 pick_flip;
+  sym_t                 pick_delta;
+
+  always_comb begin
+    pick_lane  = '0;
+    pick_root  = |(lowest & held_root_q);
+    pick_flip  = 1'b0;
+    pick_delta = '0;
+    for (int unsigned lane = 0; lane < W; lane++) begin
+      if (lowest[lane]) begin
+        pick_lane = pick_lane | $clog2(W)'(lane);
+      end
+    end
+    for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+      if ((lowest & held_flip_q[lrs]) != '0) begin
+        pick_flip  = 1'b1;
+        pick_delta = pick_delta | in_delta[lrs];
+      end
+    end
+  end
+
+  typedef struct packed {
+    logic [CtxW-1:0] slot;
+    logic            nocand;
+  } tag_t;
+
+  logic             event_valid_q;
+  logic             event_marker_q;
+  tag_t             event_tag_q;
+  logic [BaseW-1:0] event_pos_q;
+  logic             event_root_q;
+  logic             event_flip_q;
+  sym_t             event_delta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q  <= 1'b0;
+      event_marker_q <= 1'b0;
+      event_tag_q    <= '0;
+    end else begin
+      event_valid_q  <= pick;
+      event_marker_q <= marker;
+      event_tag_q    <= '{slot: out_front_slot, nocand: skip};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      event_pos_q   <= held_base_q + BaseW'(pick_lane);
+      event_root_q  <= pick_root;
+      event_flip_q  <= pick_flip;
+      event_delta_q <= pick_delta;
+    end
+  end
+
+  // error values
+  logic             value_valid;
+  logic             value_marker;
+  tag_t             value_tag;
+  logic [BaseW-1:0] value_pos;
+  logic             value_root;
+  logic             value_flip;
+  sym_t             value_delta;
+  sym_t             value;
+
+  crs_chase_forney #(
+      .GF_M       (GF_M),
+      .GF_POLY    (GF_POLY),
+      .FCR        (FCR),
+      .TOKEN_TAG_W($bits(tag_t))
+  ) u_forney (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_lambda   (lambda_q),
+      .in_omega    (omega_q),
+      .in_valid    (event_valid_q),
+      .in_marker   (event_marker_q),
+      .in_tag      (event_tag_q),
+      .in_pos      (event_pos_q),
+      .in_root     (event_root_q),
+      .in_flip     (event_flip_q),
+      .in_delta    (event_delta_q),
+      .out_valid_q (value_valid),
+      .out_marker_q(value_marker),
+      .out_tag_q   (value_tag),
+      .out_pos_q   (value_pos),
+      .out_root_q  (value_root),
+      .out_flip_q  (value_flip),
+      .out_delta_q (value_delta),
+      .out_value_q (value)
+  );
+
+  // markers inside the error-value pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forney_markers_q <= '0;
+    end else begin
+      forney_markers_q <= forney_markers_q + 2'(event_marker_q) - 2'(value_marker);
+    end
+  end
+
+  // changes summed into the syndromes, and the corrections list
+  logic                       check_ready;
+  logic                       check_ok;
+  logic      [      CtxW-1:0] check_slot;
+  logic      [CORR_CNT_W-1:0] check_ncorr;
+  crs_corr_t [  CORR_MAX-1:0] check_corr;
+  logic                       taken;
+
+  crs_chase_check #(
+      .GF_M   (GF_M),
+      .GF_POLY(GF_POLY),
+      .FCR    (FCR),
+      .CTXS   (CTXS)
+  ) u_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_ctx_syn    (in_ctx_syn),
+      .in_ctx_t      (in_ctx_t),
+      .in_ctx_sop_idx(in_ctx_sop_idx),
+      .in_valid      (value_valid),
+      .in_marker     (value_marker),
+      .in_slot       (value_tag.slot),
+      .in_nocand     (value_tag.nocand),
+      .in_pos        (value_pos),
+      .in_root       (value_root),
+      .in_flip       (value_flip),
+      .in_delta      (value_delta),
+      .in_value      (value),
+      .out_count_q   (results),
+      .out_ready     (check_ready),
+      .out_ok        (check_ok),
+      .out_slot      (check_slot),
+      .out_ncorr     (check_ncorr),
+      .out_corr      (check_corr),
+      .in_pop        (taken)
+  );
+
+  // merge: the rescued word, or the hard failure once the search has completed
+  logic      merge_open_q;
+  logic      send;
+  crs_desc_t merge_desc;
+
+  assign send = check_ready && !merge_open_q;
+  assign taken = merge_open_q && (in_merge_ack || in_merge_drop);
+  assign out_done = taken;
+
+  always_comb begin
+    merge_desc = '0;
+    merge_desc.prof = in_ctx_prof[check_slot];
+    merge_desc.fail = !check_ok;
+    merge_desc.rescued = check_ok;
+    if (check_ok) begin
+      merge_desc.ncorr = check_ncorr;
+      for (int unsigned slot = 0; slot < CORR_MAX; slot++) begin
+        if (CORR_CNT_W'(slot) < check_ncorr) begin
+          merge_desc.corr[slot] = check_corr[slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_open_q      <= 1'b0;
+      out_merge_valid_q <= 1'b0;
+    end else begin
+      out_merge_valid_q <= send;
+      if (send) begin
+        merge_open_q <= 1'b1;
+      end else if (taken) begin
+        merge_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send) begin
+      out_merge_q <= '{entry: in_ctx_entry[check_slot], desc: merge_desc};
+    end
+  end
+
+endmodule
