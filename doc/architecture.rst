@@ -11,10 +11,11 @@ APB4 register block run on ``clk``.
 .. code-block:: text
 
    s_axis_rx -> crs_rx_front -+-> crs_delay_buffer ---------------> crs_rx_out -> m_axis_rx
-                              |                                       ^
+                              |        | confidence rows              ^
                               +-> crs_syndrome -> crs_bm ->           |
                               |        crs_chien_forney -> crs_soft_queue
-                              +--------------------(marks)----------^
+                              +-> crs_lrs_select -> crs_chase --------^
+                              +-> crs_hdr_dec ------------------------^
    s_axis_tx -> crs_encoder -> m_axis_tx
    apb ------> crs_regs (profiles, counters, irq)
 
@@ -151,6 +152,25 @@ tracks the open codeword's tag and kind from its start row, counts the symbol
 offset of each valid row, applies the corrections of the closing and the
 opening codeword by XOR, and builds ``m_axis_rx_tuser``.
 
+Soft decoders
+-------------
+
+``crs_lrs_select`` streams every payload codeword and delivers its ETA_MAX
+least-reliable symbols six cycles after the end row. ``crs_chase`` keeps the
+syndromes and lists of payload codewords until their hard results arrive,
+claims the queue entry of every eligible failure, and runs the test patterns
+of up to four codewords through eight solver lanes. It reads the codeword's
+confidence rows through the delay buffer's read port: a request is accepted in
+the cycles where ``delay_chase_rd_ready_q`` is high (the cycles whose input row
+is even, when the confidence array is not written), and both rows of the word
+return exactly two cycles later. The engine is described in the Chase engine
+document.
+
+``crs_hdr_dec`` decodes one header codeword at a time from the H bank that its
+profile names, with 16 Fano contexts that read H columns from flop arrays in
+``crs_regs``. It claims the header's entry at the end row and merges a bit mask
+before its deadline. It is described in the header decoder document.
+
 Transmit encoder
 ----------------
 
@@ -178,7 +198,14 @@ Memories
    * - soft-queue descriptors
      - 256 words of 512 bits
      - ``crs_ram_sp``
+   * - encoder delay line
+     - 256 words of two beats (16 used)
+     - ``crs_ram_sp``
+   * - Chase waiting queues
+     - 16 words of 377 bits and 16 of 168 bits
+     - ``crs_ram_tp``
 
 ``crs_ram_sp`` is a one-port RAM with a one-cycle registered read and no write
 mask. Its behavioural model serves simulation. With ``CRS_ASAP7_MACROS``
-defined it tiles ``fakeram7_256x256`` macros.
+defined it tiles ``fakeram7_256x256`` macros. ``crs_ram_tp`` has one write and
+one registered read port and a behavioural model only.

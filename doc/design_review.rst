@@ -3,8 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a case that broke the plan, the fix
-that was taken, and the test or run that now covers it. Rows marked as not built
-yet name the test that will cover them when the unit exists.
+that was taken, and the test or run that now covers it.
 
 .. list-table::
    :header-rows: 1
@@ -23,15 +22,17 @@ yet name the test that will cover them when the unit exists.
        for 23 beats plus 8 idle cycles, row valid and mark bits in both delay
        arrays, Chien replays the framing itself.
      - ``test_top.py::test_large_idle`` (random idle cycles up to 8, and a
-       codeword with 9 aborted); Chase part not built yet
+       codeword with 9 aborted); ``dv/units/chase`` (bursts with 8 idle rows
+       per codeword)
    * - A header starts at symbol 0, so it always ends one cycle after the
        payload before it, and a common end-spacing rule made every header an
        overrun; headers also went through the RS hard path.
      - high
      - The spacing rule applies per kind, headers bypass syndrome, solver, Chien
        and LRS, the queue holds 256 entries (at most 94 + 94 live).
-     - framing and queue part: ``test_top.py::test_large_framing``; header
-       traffic not built yet
+     - ``test_top.py::test_large_framing``; ``test_top_header.py::test_large_traffic``
+       (a header right after a payload at full rate, and an alternating
+       pattern that fills the queue to its bound)
    * - Profiles with n < 11·W end codewords 5 or 6 cycles apart against a solver
        that takes one every 11 cycles.
      - high
@@ -50,13 +51,17 @@ yet name the test that will cover them when the unit exists.
      - high
      - One context per sequence, every L_y within the per-context budget P, the
        sum within 4,096, ties to the better-ranked sequence.
-     - not built yet (header decoder tests)
+     - ``test_regs``/``test_hbank.py`` (bank check at P and P + 1, sums of
+       4,096 and 4,097); ``test_top_header.py::test_large_search_corners`` (a
+       search spending all 4,096 extensions still merges before the lock, equal
+       best-path metrics)
    * - The (15,9) header target is not shown reachable with a few hundred
        extensions per sequence.
      - high
      - Header settings are chosen by a model sweep against exact ML before the
        header RTL.
-     - not built yet (header model sweep)
+     - ``make header-target`` (98.39% agreement with exact ML, sweep table in
+       the header decoder document)
    * - A split beat carried one profile, so at a switch the closing codeword
        could be decoded, checked and tagged under the new profile.
      - high
@@ -77,21 +82,22 @@ yet name the test that will cover them when the unit exists.
        asserts on a clock edge; codewords in flight keep their profile across
        ``presetn``.
      - ``test_top.py::test_large_resets`` (``presetn`` in mid-traffic and in
-       the cycle of a codeword start); bank part not built yet
+       the cycle of a codeword start); ``test_hbank.py`` (bank write in the
+       first cycle after ``presetn`` while a search runs, refused)
    * - Corrections stored as row and slot need 26 bits each, so 21 of them
        overflow the descriptor.
      - low
      - Corrections are stored as offsets from the codeword's first symbol.
-     - ``test_top.py::test_large_errors`` (t corrections); t + η corrections
-       with the Chase engine, not built yet
+     - ``test_top.py::test_large_errors`` (t corrections);
+       ``test_top_chase.py`` (t + η corrections from the Chase engine)
    * - With t = 1, syndromes (a, 0) give an inversionless locator a(1 + a·x) +
        a²·x = a of degree 0 with register length 1, so the word passed as clean
        and unflagged.
      - high
      - The solver returns its register length L, and a decode fails when L > t
        or deg Λ differs from L, in the hard path and the model.
-     - ``dv/units/bm``, ``dv/units/chien_forney`` (the t = 1 case),
-       ``test_top.py::test_large_errors``
+     - ``dv/units/bm``, ``dv/units/chien_forney`` and the Chase bench (the
+       t = 1 case), ``test_top.py::test_large_errors``
    * - A codeword closed by a framing error could have no output beat for its
        status (an idle cycle closing it, or a one-beat header closing a payload
        in the same beat as its own end).
@@ -105,4 +111,6 @@ yet name the test that will cover them when the unit exists.
      - Each context gets a step limit that counts forward and backward moves,
        threshold changes and path updates, applied identically in the model and
        the RTL and sized to finish before the lock.
-     - not built yet (header decoder tests)
+     - ``dv/units/hdr_dec`` (every limit reached, merge time checked against
+       the documented latency) and the concurrent assertions of
+       ``crs_hdr_ctx_chk`` (extensions, steps and the global limit)

@@ -1,0 +1,101 @@
+# Cocos-RSFEC
+
+Cocos-RSFEC is a Reed-Solomon encoder and soft-decision decoder for a 212.5 Gb/s
+PAM4 lane, written in SystemVerilog. The receive side decodes hard decisions at
+line rate over GF(2^10), 48 symbols a cycle, hands every hard failure to a
+Chase engine, decodes short header codes bit by bit with a sequential (Fano)
+search, and releases every beat exactly 1,024 cycles after it arrived. Code
+profiles are switched under traffic through APB4.
+
+```text
+                 +--------------+   rows    +------------------+          +------------+
+ s_axis_rx ----->| crs_rx_front |---------->| crs_delay_buffer |--------->| crs_rx_out |-----> m_axis_rx
+ (hard bits,     | framing,     |           | 1,012 cycles,    |          | patch,     |
+  levels,        | profiles,    |--+        | symbols + confs  |          | status     |
+  strobes)       | confidences  |  |        +------------------+          +------------+
+                 +--------------+  |               | confidence rows           ^ fetch
+                                   |               v                           |
+                                   +--> crs_syndrome -> crs_bm -> crs_chien_forney --+
+                                   |         |                                        v
+                                   +--> crs_lrs_select --> crs_chase ---------> crs_soft_queue
+                                   |                                                  ^
+                                   +--> crs_hdr_dec (16 Fano contexts) ---------------+
+
+ s_axis_tx ---> crs_encoder (framing, crs_syndrome, erasure parity) ---> m_axis_tx
+ apb -------->  crs_regs (profiles, H banks, counters, irq)          ---> irq
+```
+
+## Features
+
+- Large build (GF(2^10), 48 symbols a beat, n up to 1,023, eta up to 5) and
+  small build (GF(2^8), 16 symbols a beat, n up to 255, eta up to 4) from one
+  source. The primitive polynomial and the first generator root are build
+  parameters, and every field constant is computed at elaboration.
+- Receive framing with codewords that straddle beats, split beats, idle cycles
+  inside codewords, aborts and rejected strobes, each reported in tuser.
+- Hard decoding of shortened codes with t from 1 to 16. Roots past the
+  shortened length, a locator whose degree differs from the solver's length,
+  and zero error values are failures, so every output is a codeword or is
+  flagged.
+- Chase decoding of hard failures over up to five least-reliable symbols, with
+  eight solver lanes and four codewords in flight, merged into the codeword's
+  descriptor before its release.
+- Header sequential decoder: modified Fano search on the binary trellis of a
+  bank's H, hybrid permutations ranked by information-block confidence, 16
+  sequences searched at once, per-sequence and global limits, and two H banks
+  programmed through APB.
+- Fixed 1,024-cycle latency and in-order release, with per-codeword status in
+  tuser.
+- Transmit encoder with run-time n and k, parity solved as erasures, full rate
+  and backpressure.
+- Profiles committed through APB4 and adopted at codeword boundaries, tags
+  carried by every codeword, counters, sticky interrupt status and a C register
+  header (`include/crs_rsfec_regs.h`).
+
+The interface and registers are specified in `doc/interface.rst`. The other
+documents are the architecture, the encoder, the Chase engine, the header
+decoder, the implementation results and the design review.
+
+## Running
+
+The test command is `make test`. CI runs `bash .ci/run`, which installs the
+pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
+`make lint`, `make elab`, `make test` and `make mutants`. The EDA tools
+(Verilator 5.052, slang, Yosys with slang, Verible) are expected on PATH.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/verilator.vlt` |
+| `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+| `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
+| `make synth` | synthesis and timing of each unit on ASAP7 (outside CI, needs `FLOW_HOME`) |
+
+## Measured results
+
+| result | target | measured | make target |
+|---|---|---|---|
+| input stalls on the large build at full rate | none | 0 cycles without tready over 1,273 back-to-back beats and 35 random commits | `make test` (`test_large_line_rate`) |
+| release latency of every beat and codeword end | exactly 1,024 cycles | 1,024 minimum and maximum | `make test` (`test_large_line_rate`) |
+| commit taking effect | within two codeword times | worst 19 cycles, 0.90 of a codeword time, over 13 commits in traffic | `make test` (`test_large_commit_latency`) |
+| header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
+| header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
+| mutants killed | 30, at most two waived | see the mutant table; the run prints the count | `make mutants` |
+| unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
+
+The Chase target (every hard failure that the model corrects is corrected by
+the RTL, bit for bit, at the specified failure rate) is measured by
+`dv/tests/test_top_chase.py` in `make test`. Synthesis figures per unit are in
+`doc/implementation.rst`.
+
+## Known issues
+
+- The whole block has not been synthesized. `crs_chase` stops at the flow's
+  memory check on two waiting queues held in `crs_ram_tp`, which has no macro
+  view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
+  No layout (`make pnr`) and no gate-level check have been run.
+- Coverage and formal targets are not built yet, and the Murphi models are
+  not applicable to this block.
+- Counter saturation is tested only in the register-block bench, by preloading
+  a counter.
