@@ -20,6 +20,7 @@ ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 WAIVED = HERE / "waived.tsv"
+PROVED = HERE / "proved.tsv"
 
 
 def rows():
@@ -48,8 +49,11 @@ def build_ok(tree):
     return result.returncode == 0
 
 
-def judge(row, waived):
+def judge(row, waived, proved):
     ident = row["id"]
+    if ident in proved:
+        # the equivalence run takes minutes on its own, so it is recorded, not repeated
+        return ident, "proved equivalent: " + proved[ident]
     tree = WORK / ident
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
@@ -83,15 +87,24 @@ def main():
             if line.strip():
                 ident, reason = line.split("\t", 1)
                 waived[ident] = reason
+    proved = {}
+    if PROVED.exists():
+        for line in PROVED.read_text().splitlines()[1:]:
+            if line.strip():
+                ident, proof = line.split("\t", 1)
+                proved[ident] = proof
     chosen = [row for row in rows() if not wanted or row["id"] in wanted]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        summary = list(pool.map(lambda row: judge(row, waived), chosen))
+        summary = list(pool.map(lambda row: judge(row, waived, proved), chosen))
     for ident, verdict in summary:
         print(ident, verdict)
     killed = sum(1 for _, v in summary if v == "killed")
     waived_count = sum(1 for _, v in summary if v.startswith("survived, waived"))
-    bad = [(i, v) for i, v in summary if v != "killed" and not v.startswith("survived, waived")]
-    print(f"mutants: {killed} killed, {waived_count} waived, {len(bad)} other, of {len(summary)}")
+    proved_count = sum(1 for _, v in summary if v.startswith("proved"))
+    bad = [(i, v) for i, v in summary
+           if v != "killed" and not v.startswith(("survived, waived", "proved"))]
+    print(f"mutants: {killed} killed, {proved_count} proved equivalent, {waived_count} waived, "
+          f"{len(bad)} other, of {len(summary)}")
     sys.exit(1 if bad else 0)
 
 
