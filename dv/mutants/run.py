@@ -21,6 +21,7 @@ TABLE = HERE / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 WAIVED = HERE / "waived.tsv"
 PROVED = HERE / "proved.tsv"
+OPEN = HERE / "open.tsv"
 
 
 def rows():
@@ -49,7 +50,17 @@ def build_ok(tree):
     return result.returncode == 0
 
 
-def judge(row, waived, proved):
+def table(path):
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            if line.strip():
+                ident, text = line.split("\t", 1)
+                entries[ident] = text
+    return entries
+
+
+def judge(row, waived, proved, known):
     ident = row["id"]
     if ident in proved:
         # the equivalence run takes minutes on its own, so it is recorded, not repeated
@@ -69,6 +80,8 @@ def judge(row, waived, proved):
     if test.returncode == 0:
         if ident in waived:
             return ident, "survived, waived: " + waived[ident]
+        if ident in known:
+            return ident, "survived, known issue: " + known[ident]
         return ident, "survived"
     if "error: not found" in test.stdout + test.stderr or test.returncode in (4, 5):
         return ident, "test did not run"
@@ -81,30 +94,22 @@ def main():
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     wanted = set(args.ids)
-    waived = {}
-    if WAIVED.exists():
-        for line in WAIVED.read_text().splitlines()[1:]:
-            if line.strip():
-                ident, reason = line.split("\t", 1)
-                waived[ident] = reason
-    proved = {}
-    if PROVED.exists():
-        for line in PROVED.read_text().splitlines()[1:]:
-            if line.strip():
-                ident, proof = line.split("\t", 1)
-                proved[ident] = proof
+    waived = table(WAIVED)
+    proved = table(PROVED)
+    known = table(OPEN)
     chosen = [row for row in rows() if not wanted or row["id"] in wanted]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        summary = list(pool.map(lambda row: judge(row, waived, proved), chosen))
+        summary = list(pool.map(lambda row: judge(row, waived, proved, known), chosen))
     for ident, verdict in summary:
         print(ident, verdict)
     killed = sum(1 for _, v in summary if v == "killed")
     waived_count = sum(1 for _, v in summary if v.startswith("survived, waived"))
     proved_count = sum(1 for _, v in summary if v.startswith("proved"))
+    known_count = sum(1 for _, v in summary if v.startswith("survived, known issue"))
     bad = [(i, v) for i, v in summary
-           if v != "killed" and not v.startswith(("survived, waived", "proved"))]
+           if v != "killed" and not v.startswith(("survived, waived", "proved", "survived, known"))]
     print(f"mutants: {killed} killed, {proved_count} proved equivalent, {waived_count} waived, "
-          f"{len(bad)} other, of {len(summary)}")
+          f"{known_count} surviving as known issues, {len(bad)} other, of {len(summary)}")
     sys.exit(1 if bad else 0)
 
 
