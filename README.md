@@ -81,13 +81,14 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | commit taking effect | within two codeword times | worst 19 cycles, 0.90 of a codeword time, over 13 commits in traffic | `make test` (`test_large_commit_latency`) |
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
-| mutants killed | 30, at most two waived | see the mutant table; the run prints the count | `make mutants` |
+| Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
+| mutants | 30, each killed, proved equivalent or (at most two) waived | 25 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
-The Chase target (every hard failure that the model corrects is corrected by
-the RTL, bit for bit, at the specified failure rate) is measured by
-`dv/tests/test_top_chase.py` in `make test`. Synthesis figures per unit are in
-`doc/implementation.rst`.
+Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
+`dv/mutants/mutants.tsv`, with the equivalence proof in `dv/mutants/proved.tsv`,
+the waivers in `dv/mutants/waived.tsv` and the open survivors in
+`dv/mutants/open.tsv`.
 
 ## Known issues
 
@@ -95,7 +96,18 @@ the RTL, bit for bit, at the specified failure rate) is measured by
   memory check on two waiting queues held in `crs_ram_tp`, which has no macro
   view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
   No layout (`make pnr`) and no gate-level check have been run.
-- Coverage and formal targets are not built yet, and the Murphi models are
-  not applicable to this block.
+- Coverage (`make coverage`) and formal (`make formal`) targets are not built
+  yet, although every unit now runs at the top level.
+- Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
+  reset in the middle of soft work in the Chase bench, and the re-syndrome
+  check (M28) cannot fail behind a correct winner search, so it needs an
+  equivalence proof. They are listed in `dv/mutants/open.tsv`.
+- The fourth target is measured with the transmit side idle only
+  (`test_large_commit_latency`); commits with the transmit side busy or held
+  by backpressure are covered in the encoder's unit bench, not at the top
+  level.
+- A soft-decode timeout is checked only for the fifth failure of a burst
+  (all four contexts busy); a result that misses its lock is not provoked at
+  the top level.
 - Counter saturation is tested only in the register-block bench, by preloading
   a counter.
