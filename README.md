@@ -111,3 +111,7 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   the top level.
 - Counter saturation is tested only in the register-block bench, by preloading
   a counter.
+- `bash .ci/run` takes about three quarters of an hour on eight cores, well
+  over the ten-minute aim: the top-level tests build the design six times and
+  run their cases one after another within each file, and every mutant builds
+  its own bench.
