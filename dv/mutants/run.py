@@ -34,9 +34,13 @@ def apply(row, tree):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
+    if number > len(lines) or row["old"] not in lines[number - 1]:
+        # the line may have moved since the draw; it is gone only if its text is
+        hits = [index for index, text in enumerate(lines, start=1) if row["old"] in text]
+        if len(hits) != 1:
+            return False
+        number = hits[0]
     text = lines[number - 1]
-    if row["old"] not in text:
-        return False
     lines[number - 1] = text.replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return True

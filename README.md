@@ -82,7 +82,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
-| mutants | 30, each killed, proved equivalent or (at most two) waived | 25 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
+| mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
