@@ -18,6 +18,15 @@ export SDC_FILE = $(SYN_DIR)/crs_rsfec.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# The whole block keeps every module above the size below as its own
+# netlist, so a module that is instantiated many times (Chase lanes, Fano
+# contexts) is mapped once. A flat run of the block did not finish mapping in
+# 46 minutes.
+ifeq ($(DESIGN_NAME),crs_rsfec_top)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
+endif
+
 # large build, per top
 PARAMS_crs_rsfec_top = GF_M 10 BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_POLY 1033 FCR 1 RESET_N 544 RESET_K 514
 PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10
@@ -31,6 +40,9 @@ PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 48
 PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 48 N_MAX 1023 GF_POLY 1033 FCR 1
 PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 48 ETA_MAX 5
 PARAMS_crs_chase = GF_M 10 BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_POLY 1033 FCR 1
+PARAMS_crs_chase_lanes = GF_M 10 BEAT_SYMS 48 ETA_MAX 5 GF_POLY 1033
+PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48
+PARAMS_crs_hdr_ctx =
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DESIGN_NAME))
 
 # memory macros

@@ -4,6 +4,7 @@ module crs_ram_sp #(
     localparam int unsigned AddrW = $clog2(DEPTH)
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             en,
     input  logic             we,
     input  logic [AddrW-1:0] addr,
@@ -60,8 +61,12 @@ module crs_ram_sp #(
   // read hold
   // The macro output is undefined after a cycle without a read, so the last
   // read word is kept in flops to give the same hold as the behavioural model.
-  always_ff @(posedge clk) begin
-    read_q <= en && !we;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= en && !we;
+    end
   end
 
   if (Banks > 1) begin : g_read_mux
@@ -88,8 +93,12 @@ module crs_ram_sp #(
 
 `else
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem          [DEPTH];
   logic [WIDTH-1:0] rdata_q;
+  logic             unused_rst_n;
+
+  // the model holds no control state
+  assign unused_rst_n = rst_n;
 
   always_ff @(posedge clk) begin
     if (en && we) begin

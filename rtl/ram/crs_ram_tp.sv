@@ -14,15 +14,31 @@ module crs_ram_tp #(
     output logic [WIDTH-1:0] rd_data
 );
 
-  // behavioural model, a read of the word written in the same cycle is undefined
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  // Words are kept in a packed flop array with one write enable each, so
+  // synthesis never infers a memory that would need a macro view. A read of
+  // the word written in the same cycle returns its old contents.
+  logic [DEPTH-1:0][WIDTH-1:0] word_q;
+  logic [DEPTH-1:0]            word_wr_en;
+  logic [WIDTH-1:0]            rd_data_q;
 
-  always_ff @(posedge clk) begin
-    if (wr_en) mem_q[wr_addr] <= wr_data;
+  // word writes
+  for (genvar word = 0; word < DEPTH; word++) begin : g_word
+    assign word_wr_en[word] = wr_en && (wr_addr == AddrW'(word));
+
+    always_ff @(posedge clk) begin
+      if (word_wr_en[word]) begin
+        word_q[word] <= wr_data;
+      end
+    end
   end
 
+  // registered read
   always_ff @(posedge clk) begin
-    if (rd_en) rd_data <= mem_q[rd_addr];
+    if (rd_en) begin
+      rd_data_q <= word_q[rd_addr];
+    end
   end
+
+  assign rd_data = rd_data_q;
 
 endmodule

@@ -125,6 +125,7 @@ module crs_delay_buffer
       .WIDTH(HardWordW)
   ) u_hard_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (1'b1),
       .we   (in_odd),
       .addr (hard_addr),
@@ -151,6 +152,7 @@ module crs_delay_buffer
       .WIDTH(ConfWordW)
   ) u_conf_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (in_odd || chase_read),
       .we   (in_odd),
       .addr (conf_addr),

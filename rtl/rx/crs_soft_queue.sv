@@ -263,6 +263,7 @@ module crs_soft_queue
       .WIDTH(DESC_W)
   ) u_desc_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -114,6 +114,7 @@ module crs_enc_insert
       .WIDTH($bits(delay_word_t))
   ) u_delay_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (adv),
       .we   (dl_odd),
       .addr (dl_addr),
