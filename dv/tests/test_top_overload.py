@@ -1,0 +1,44 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parent
+ROOT = DV.parent
+
+for path in (DV / "model", DV, HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+from common import runner  # noqa: E402
+
+# galois kernels break under assertion rewriting, so only the test modules are rewritten
+ENV = {
+    "COCOTB_REWRITE_ASSERTION_FILES": "top_*.py",
+    "NUMBA_CACHE_DIR": str(ROOT / "build" / "hdr_dv" / "numba"),
+}
+
+BUILDS = {
+    "large": dict(runner.LARGE, RESET_N=544, RESET_K=514, RESET_TAG=0),
+    "small": dict(runner.SMALL, RESET_N=255, RESET_K=223, RESET_TAG=0),
+}
+
+
+def sources():
+    paths = runner.filelist("rtl/crs_rsfec.f") + runner.filelist("rtl/crs_rsfec_chk.f")
+    paths += sorted((DV / "models").glob("*.sv"))
+    return paths
+
+
+# the Chase tests' builds are reused, as the parameters and sources are the same
+def run(build, testcase, seed=1):
+    runner.run("crs_rsfec_top", "top_overload", HERE, sources(), f"chase_{build}",
+               parameters=BUILDS[build], testcase=testcase, seed=seed,
+               extra_env=ENV | {"CRS_BUILD": build})
+
+
+def test_large_overload():
+    run("large", "soft_overload")
+
+
+def test_small_overload():
+    run("small", "soft_overload")
