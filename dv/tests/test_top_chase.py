@@ -3,6 +3,7 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
+ROOT = DV.parent
 
 for path in (DV / "model", DV, HERE):
     if str(path) not in sys.path:
@@ -26,10 +27,10 @@ def sources():
     return paths
 
 
-def run(build, testcase, seed=1):
-    runner.run("crs_rsfec_top", "top_chase", HERE, sources(), f"chase_{build}",
+def run(build, testcase, seed=1, module="top_chase", extra_env=None):
+    runner.run("crs_rsfec_top", module, HERE, sources(), f"chase_{build}",
                parameters=BUILDS[build], testcase=testcase, seed=seed,
-               extra_env=ENV | {"CRS_BUILD": build})
+               extra_env=ENV | {"CRS_BUILD": build} | (extra_env or {}))
 
 
 def test_large_target_528():
@@ -50,3 +51,15 @@ def test_large_corners():
 
 def test_small_corners():
     run("small", CORNERS)
+
+
+# the overload cases share this file's builds, so they stay in it to run in the same worker
+OVERLOAD_ENV = {"NUMBA_CACHE_DIR": str(ROOT / "build" / "hdr_dv" / "numba")}
+
+
+def test_large_overload():
+    run("large", "soft_overload", module="top_overload", extra_env=OVERLOAD_ENV)
+
+
+def test_small_overload():
+    run("small", "soft_overload", module="top_overload", extra_env=OVERLOAD_ENV)

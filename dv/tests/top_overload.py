@@ -19,8 +19,8 @@ from top_header import EXHAUST, HeaderPlan, noisy_words, program_bank
 # is idle after reset or after 124 successes (31 for each of its four contexts), and the first
 # four failures that find it idle must not time out, because later failures are dropped and
 # never delay them. A header is released as the model's decode when the decoder is free at its
-# end and as a timeout when the header that the RTL decoded last is still being decoded, with
-# either outcome within a few cycles of the end of that decode.
+# end, and as a timeout when the header that the RTL decoded last is still being decoded. Either
+# outcome is accepted within four cycles of the end of that decode.
 CONTEXTS = 4
 DRAIN = 31 * CONTEXTS
 
@@ -97,7 +97,8 @@ class OverloadScoreboard(Scoreboard):
             else:
                 for b in np.flatnonzero(result.mask):
                     word[b // m] ^= 1 << (b % m)
-                expected.update(corr_cnt=int(result.mask.sum()), lowconf=int(result.flag == LOW_CONFIDENCE))
+                expected.update(corr_cnt=int(result.mask.sum()),
+                                lowconf=int(result.flag == LOW_CONFIDENCE))
             for (slot_edge, slot), symbol in zip(record["slots"], word):
                 data.setdefault(slot_edge, {})[slot] = symbol
             status[end] = expected
@@ -206,8 +207,8 @@ async def overload(dut, seed):
     if sorted(bench.rx_out) != expected:
         problems.append(f"{len(bench.rx_out)} output beats, {len(expected)} at the input edges "
                         "plus 1,024 expected")
-    ends = [(u["eop_kind"], u["eop_tag"]) for u in map(rx_out_user, (bench.rx_out[e][1] for e in sorted(bench.rx_out)))
-            if u["eop"]]
+    users = [rx_out_user(bench.rx_out[edge][1]) for edge in sorted(bench.rx_out)]
+    ends = [(user["eop_kind"], user["eop_tag"]) for user in users if user["eop"]]
     reports = [r for r in board.rx.codewords() if r["state"] == "decoded"]
     if ends != [(r["kind"], r["tag"]) for r in reports]:
         problems.append("codeword ends out of order or missing")

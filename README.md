@@ -82,6 +82,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
+| soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
@@ -106,9 +107,12 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   (`test_large_commit_latency`); commits with the transmit side busy or held
   by backpressure are covered in the encoder's unit bench, not at the top
   level.
-- A soft-decode timeout is checked only for the fifth failure of a burst
-  (all four contexts busy); a result that misses its lock is not provoked at
-  the top level.
+- Soft overload is checked with runs of 64 and 24 hard failures
+  (`test_top_chase.py`), but a timeout of a failure that the engine dropped
+  cannot be told from one whose result missed its lock, so the second case is
+  not known to be provoked at the top level. The headers of that test use all
+  4,096 extensions of the global count, but a legal bank never has a request
+  refused by it, so a refusal is not provoked at the top level.
 - Counter saturation is tested only in the register-block bench, by preloading
   a counter.
 - `bash .ci/run` takes about three quarters of an hour on eight cores, well
