@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
 
@@ -81,3 +83,25 @@ def test_small_framing():
 
 def test_small_tx():
     run("small", "top_tx", "transmit,loopback")
+
+
+def test_large_profile_switches():
+    run("large", "top_profiles", "switch_traffic")
+
+
+def test_large_profile_commit_at_start():
+    run("large", "top_profiles", "commit_at_start")
+
+
+def test_large_profile_presetn():
+    run("large", "top_profiles", "presetn_traffic")
+
+
+def test_large_profile_latency():
+    run("large", "top_profiles", "commit_latency_phases")
+
+
+@pytest.mark.xfail(reason="STATUS shows no pending profile in the first cycle after presetn, where the model "
+                          "shows the reset profile pending", strict=True)
+def test_large_status_after_presetn():
+    run("large", "top_profiles", "status_after_presetn")

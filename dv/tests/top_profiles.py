@@ -1,0 +1,709 @@
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from crs_model import Profile
+
+from tb import apb as regs
+from tb.fields import rx_out_user
+from tb.plan import Plan
+from tb.traffic import finish, random_profile, seed_for, setup
+from top_tx import tx_codewords
+
+LATENCY = 1024
+BOTH = regs.COMMIT_RX | regs.COMMIT_TX
+
+# beats the transmit input takes per cycle at full rate, with margin for parity stalls
+TX_RATE = 0.85
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def tx_starts(build, beat_edges, commits, extra_beats=0):
+    """(first symbol, edge, profile) of every transmit message over the accepted beats, then over
+    extra_beats later beats with no further commit. A commit applies to beats after its edge."""
+    w = build.w
+    commits = sorted(commits, key=lambda item: item[0])
+    current, pending, left = build.reset_profile, None, 0
+    starts, symbol, index = [], 0, 0
+    for edge in list(beat_edges) + [None] * extra_beats:
+        while index < len(commits) and (edge is None or commits[index][0] < edge):
+            pending = commits[index][1]
+            index += 1
+            if not left:
+                current, pending = pending, None
+        for _ in range(w):
+            if not left:
+                if pending is not None:
+                    current, pending = pending, None
+                starts.append((symbol, edge, current))
+                left = current.k
+            left -= 1
+            symbol += 1
+    return starts
+
+
+class Lane:
+    """Transmit traffic, commit programs at exact edges and a record of m_axis_tx_tready."""
+
+    def __init__(self, bench, registers):
+        self.bench = bench
+        self.registers = registers
+        self.build = bench.build
+        self.tx_commits = []
+        self.rx_commits = []
+        self.held = set()
+        self.hold = False
+        self.targets = []
+        bench.tx_sink.set_pause_generator(self._holding())
+        cocotb.start_soon(self._watch())
+
+    def _holding(self):
+        while True:
+            yield self.hold
+
+    async def _watch(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.m_axis_tx_tready.value):
+                self.held.add(self.bench.now())
+
+    # transmit input
+    def feed(self, beats):
+        rng = self.bench.rng
+        if beats > 0:
+            self.bench.tx_send([rng.randrange(1 << self.build.m) for _ in range(beats * self.build.w)])
+
+    def accepted(self):
+        return [edge for edge, _ in self.bench.tx_in]
+
+    def starts(self, extra_beats=0):
+        return tx_starts(self.build, self.accepted(), self.tx_commits, extra_beats)
+
+    async def start_at(self, edge, then=0):
+        """Feed the transmit input so that the next message's first symbol is transferred at the
+        edge, and then more beats at full rate. The open message is finished as late as possible,
+        so it stays open for commits made meanwhile."""
+        bench, w = self.bench, self.build.w
+        await bench.tx_source.wait()
+        done = len(bench.tx_in)
+        room = edge - 5 - bench.now()
+        ahead = [symbol // w for symbol, at, _ in self.starts(room + 64) if at is None and symbol // w >= done]
+        if not ahead or (ahead[0] - done) / TX_RATE + 2 > room:
+            raise AssertionError(f"no transmit message start fits before edge {edge}")
+        beat = ahead[0]
+        if beat > done:
+            await bench.falling_after(max(bench.now(), edge - 5 - int((beat - done) / TX_RATE)))
+            self.feed(beat - done)
+            await bench.tx_source.wait()
+        if bench.now() > edge - 3:
+            raise AssertionError(f"transmit beats ahead of edge {edge} were late")
+        await bench.falling_after(edge - 2)
+        self.feed(1 + then)
+        self.targets.append((edge, beat))
+
+    def check_targets(self):
+        accepted = self.accepted()
+        for edge, beat in self.targets:
+            seen = accepted[beat] if beat < len(accepted) else None
+            assert seen == edge, f"transmit beat {beat} planned at edge {edge} went at {seen}"
+
+    # register programs
+    async def program(self, accesses, anchor, edge):
+        """Queue accesses back to back so that access `anchor` completes at the edge."""
+        bench = self.bench
+        queued = edge - regs.QUEUE_TO_DONE - regs.ACCESS_CYCLES * anchor
+        if bench.now() >= queued or bench.apb.queue_tx:
+            raise AssertionError(f"access at edge {edge} must be planned before edge {queued}")
+        await bench.falling_after(queued)
+        counts = self.registers.queue(accesses)
+        records = [await bench.apb_done(count) for count in counts]
+        if records[anchor].edge != edge:
+            raise AssertionError(f"access planned at edge {edge} completed at edge {records[anchor].edge}")
+        return records
+
+    def _note(self, edge, profile, directions):
+        if directions & regs.COMMIT_RX:
+            self.rx_commits.append((edge, profile))
+        if directions & regs.COMMIT_TX:
+            self.tx_commits.append((edge, profile))
+
+    async def commit(self, profile, edge, directions=BOTH):
+        records = await self.program([(True, regs.PROF_NK, regs.nk_word(profile), 0xF),
+                                      (True, regs.PROF_CTL, regs.ctl_word(profile), 0xF),
+                                      (True, regs.COMMIT, directions, 0xF)], 2, edge)
+        assert not records[-1].slverr, f"commit of {profile} refused"
+        self._note(edge, profile, directions)
+        return records[-1]
+
+    async def commit_pair(self, first, second, edge, directions=BOTH):
+        """Two commits four cycles apart; the second differs from the first in PROF_CTL only."""
+        assert (first.n, first.k) == (second.n, second.k)
+        records = await self.program([(True, regs.PROF_NK, regs.nk_word(first), 0xF),
+                                      (True, regs.PROF_CTL, regs.ctl_word(first), 0xF),
+                                      (True, regs.COMMIT, directions, 0xF),
+                                      (True, regs.PROF_CTL, regs.ctl_word(second), 0xF),
+                                      (True, regs.COMMIT, directions, 0xF)], 2, edge)
+        assert not records[2].slverr and not records[4].slverr, "a back-to-back commit was refused"
+        self._note(edge, first, directions)
+        self._note(records[4].edge, second, directions)
+        return records[4]
+
+    async def read_after(self, address, edge):
+        """A read completing at the edge, queued in the cycle after edge - 3."""
+        bench = self.bench
+        if bench.now() > edge - 3 or bench.apb.queue_tx:
+            raise AssertionError(f"read at edge {edge} queued too late")
+        await bench.falling_after(edge - 3)
+        record = await bench.apb_done(self.registers.queue([(False, address, 0, 0xF)])[0])
+        assert record.edge == edge, f"read planned at edge {edge} completed at edge {record.edge}"
+        return record
+
+
+def rx_starts(bench):
+    """Input edge and tag of every codeword start seen on m_axis_rx."""
+    starts = []
+    for edge in sorted(bench.rx_out):
+        user = rx_out_user(bench.rx_out[edge][1])
+        if user["sop"]:
+            starts.append((edge - LATENCY, user["sop_tag"]))
+    return starts
+
+
+def rx_latency(bench, plan, lane, since=None, until=None):
+    """(cycles, codeword times) from every receive commit made while a codeword was open to the next
+    strobe, which adopts it unless a later commit replaced it."""
+    w = bench.w
+    starts = rx_starts(bench)
+    figures = []
+    for edge, profile in lane.rx_commits:
+        if since is not None and edge < since or until is not None and edge >= until:
+            continue
+        opened = [cw for cw in plan.codewords if plan.start + cw["index"] <= edge]
+        if not opened or plan.slots(opened[-1])[-1][0] - LATENCY < edge:
+            continue
+        adopt = next((s for s, _ in starts if s > edge), None)
+        if adopt is None:
+            continue
+        codeword_time = ceil_div(opened[-1]["profile"].n, w)
+        figures.append((adopt - edge, (adopt - edge) / codeword_time))
+    return figures
+
+
+def tx_latency(board, lane, since=None, until=None):
+    """(cycles, cycles net of held output, codeword times net) from every transmit commit made while
+    a message was open to the next message start. Cycles with m_axis_tx_tready low are not counted
+    against the target, because no symbol moves in them."""
+    w = board.build.w
+    messages = board.tx.messages()
+    figures = []
+    for edge, profile in lane.tx_commits:
+        if since is not None and edge < since or until is not None and edge >= until:
+            continue
+        before = [m for m in messages if m["start_edge"] <= edge]
+        if not before or before[-1]["end_edge"] is not None and before[-1]["end_edge"] <= edge:
+            continue
+        adopt = next((m["start_edge"] for m in messages if m["start_edge"] > edge), None)
+        if adopt is None:
+            continue
+        net = adopt - edge - sum(1 for held in lane.held if edge < held <= adopt)
+        codeword_time = ceil_div(before[-1]["profile"].n, w)
+        figures.append((adopt - edge, net, net / codeword_time))
+    return figures
+
+
+def counter_reads(bench):
+    """Last value read of each counter."""
+    values = {}
+    for record in bench.apb_log:
+        if not record.write and record.addr in regs.COUNTERS:
+            values[record.addr] = record.data
+    missing = [hex(a) for a in (regs.CNT_CORR, regs.CNT_RESCUE, regs.CNT_TIMEOUT, regs.CNT_FAIL)
+               if a not in values]
+    assert not missing, f"counters {missing} were never read"
+    bench.log.info("counters: corrected %d, rescued %d, timeouts %d, failures %d, codewords %d" % (
+        values[regs.CNT_CORR], values[regs.CNT_RESCUE], values[regs.CNT_TIMEOUT], values[regs.CNT_FAIL],
+        values.get(regs.CNT_CW, -1)))
+    return values
+
+
+def rescue_word(coder, profile):
+    """t + 1 symbol errors, one of them a single weak bit, so a Chase pattern of one flip corrects it."""
+    rng, m = coder.rng, coder.build.m
+    word = coder.codeword(profile)
+    positions = rng.sample(range(profile.n), profile.t + 1)
+    sent = list(word)
+    levels = [coder.levels(s, 3) for s in word]
+    for number, position in enumerate(positions):
+        if number == 0:
+            bit = rng.randrange(m)
+            sent[position] ^= 1 << bit
+            levels[position] = coder.levels(sent[position], 3)
+            levels[position][bit] = 3 if (sent[position] >> bit) & 1 == 0 else 4
+        else:
+            sent[position] ^= rng.randrange(1, 1 << m)
+            levels[position] = coder.levels(sent[position], 2)
+    return sent, levels, word
+
+
+async def run_plan(bench, plan, actions):
+    """Start the receive schedule and run each action at its edge; actions are (index, coroutine
+    function of the edge), in index order."""
+    cycles = plan.stream.cycles()
+    await bench.rx_drain()
+    await bench.falling_after(bench.now())
+    plan.start = bench.now() + 2
+    bench.rx_send(cycles)
+    for index, action in actions:
+        await action(plan.start + index)
+
+
+def check_rx_tags(plan):
+    for record in plan.codewords:
+        word, user = plan.released(record)
+        assert user is not None, f"codeword at index {record['index']} was not released"
+        assert user["eop_tag"] == record["profile"].tag, \
+            f"codeword at index {record['index']} decoded under tag {user['eop_tag']}, " \
+            f"planned {record['profile'].tag}"
+
+
+def check_tx_words(board, lane):
+    """Every completed message left as one codeword with the tag the spec gives it."""
+    expected = [(at, p.tag) for _, at, p in lane.starts() if at is not None]
+    messages = [(m["start_edge"], m["tag"]) for m in board.tx.messages()]
+    assert messages == expected, "transmit messages differ from the independent count"
+    words = tx_codewords(board.bench, board.profiles)
+    complete = [m for m in board.tx.messages() if m["codeword"]]
+    tags = [tag for tag, _ in words]
+    assert tags == [m["tag"] for m in complete][:len(tags)], "transmit codeword tags out of order"
+    assert len(complete) - len(tags) <= 1, f"{len(complete)} messages encoded, {len(tags)} codewords seen"
+    for (tag, word), message in zip(words, complete):
+        assert word == message["codeword"], f"transmit codeword with tag {tag} differs from the model"
+    return len(tags)
+
+
+@cocotb.test()
+async def switch_traffic(dut):
+    bench, registers, coder = await setup(dut, seed_for(1101), 30000)
+    build, rng = bench.build, bench.rng
+    lane = Lane(bench, registers)
+    plan = Plan(bench, coder, build.reset_profile)
+    actions = []
+    tag = 1
+
+    def commit(profile, index):
+        plan.commits.append((index, profile, BOTH))
+        actions.append((index, lambda edge, p=profile: lane.commit(p, edge)))
+
+    def pair(first, second, index):
+        plan.commits.append((index, first, BOTH))
+        plan.commits.append((index + 4, second, BOTH))
+        actions.append((index, lambda edge, a=first, b=second: lane.commit_pair(a, b, edge)))
+
+    first = random_profile(build, rng, tag, soft_en=0)
+    commit(first, 8)
+    plan.idle(4)
+    last = 8
+    replaced = []
+    while len(plan.codewords) < 64:
+        profile = plan.adopted(plan.index) or plan.profile
+        number = len(plan.codewords)
+
+        # a soft segment: rescues, then five failures in a row, the last of them too many for the engine
+        if number == 24:
+            tag += 1
+            soft = random_profile(build, rng, tag, t=rng.randint(3, 8), eta=build.eta_max, soft_en=1)
+            index = max(plan.index + 2, last + 10)
+            commit(soft, index)
+            last = index
+            plan.filler()
+            while plan.index <= index:
+                plan.idle(1)
+            profile = plan.adopted(plan.index)
+        if 25 <= number < 36:
+            profile = plan.adopted(plan.index)
+            if number in (25, 27):
+                sent, levels, clean = rescue_word(coder, profile)
+                plan.codeword(word=sent, levels=levels, clean=clean)
+            elif 29 <= number < 34:
+                plan.codeword(errors=profile.t + 2)
+            else:
+                plan.codeword(errors=rng.randint(0, profile.t))
+            continue
+
+        # random switches, some of them two commits four cycles apart
+        if plan.index > last + 12 and not 20 <= number < 36:
+            index = max(plan.index + rng.randint(1, 20), last + 14)
+            tag += 1
+            # a pair lies inside the codeword that starts here, so no strobe falls between its commits
+            if rng.random() < 0.3 and last + 14 <= plan.index + 5:
+                index = max(plan.index + 1, last + 14)
+                a = random_profile(build, rng, tag)
+                tag += 1
+                b = Profile(a.n, a.k, a.t, rng.randint(0, build.eta_max), rng.randint(0, 1), 0, tag)
+                pair(a, b, index)
+                replaced.append(a.tag)
+            else:
+                commit(random_profile(build, rng, tag), index)
+            last = index
+        errors = rng.randint(0, profile.t + 2) if rng.random() < 0.2 else rng.randint(0, profile.t)
+        plan.codeword(errors=errors)
+    plan.filler()
+
+    # transmit at full rate over the whole schedule
+    span = len(plan.stream.entries) + 40
+    lane.feed(span)
+    await run_plan(bench, plan, actions)
+    await bench.rx_drain()
+    board = await finish(bench, registers, coder)
+    plan.check_edges()
+
+    check_rx_tags(plan)
+    words = check_tx_words(board, lane)
+    rx_tags = {tag for _, tag in rx_starts(bench)}
+    tx_tags = {m["tag"] for m in board.tx.messages()}
+    # a replaced profile is adopted only by a transmit message that starts between the two commits
+    for tag in replaced:
+        assert tag not in rx_tags, f"replaced profile {tag} was adopted on the receive side"
+        first, second = [edge for edge, p in lane.tx_commits if p.tag in (tag, tag + 1)]
+        taken = [m["start_edge"] for m in board.tx.messages() if m["tag"] == tag]
+        assert all(first < edge <= second for edge in taken), f"replaced profile {tag} adopted after its replacement"
+    clean = sum(1 for tag in replaced if tag not in tx_tags)
+    assert replaced and clean, f"{len(replaced)} back-to-back pairs, {clean} replaced on the transmit side"
+    values = counter_reads(bench)
+    assert values[regs.CNT_CORR] and values[regs.CNT_FAIL] and values[regs.CNT_RESCUE], \
+        "traffic gave no corrections, failures or rescues to count"
+
+    rx = rx_latency(bench, plan, lane)
+    tx = tx_latency(board, lane)
+    accepted = [e for e in lane.accepted() if plan.start <= e < plan.start + len(plan.stream.entries)]
+    bench.log.info(f"switches: {len(lane.rx_commits)} commits, {len(replaced)} replaced back to back "
+                   f"({clean} of them before a transmit start), "
+                   f"{len(plan.codewords)} receive codewords, {words} transmit codewords, "
+                   f"{len(accepted)} transmit beats in {len(plan.stream.entries)} cycles")
+    report(bench, "busy", rx, tx)
+
+
+def report(bench, case, rx, tx):
+    worst_rx = max(rx, key=lambda f: f[1], default=(0, 0.0))
+    worst_tx = max(tx, key=lambda f: f[2], default=(0, 0, 0.0))
+    bench.log.info(f"commit latency, transmit {case}: receive worst {worst_rx[0]} cycles "
+                   f"{worst_rx[1]:.2f} codeword times over {len(rx)}; transmit worst {worst_tx[0]} cycles, "
+                   f"{worst_tx[1]} net of held output, {worst_tx[2]:.2f} codeword times over {len(tx)}")
+    for figure in rx:
+        assert figure[1] <= 2, f"receive commit took {figure[0]} cycles, {figure[1]:.2f} codeword times"
+    for figure in tx:
+        assert figure[2] <= 2, f"transmit commit took {figure[1]} cycles net, {figure[2]:.2f} codeword times"
+    return worst_rx, worst_tx
+
+
+@cocotb.test()
+async def commit_at_start(dut):
+    bench, registers, coder = await setup(dut, seed_for(1102), 30000)
+    build, rng = bench.build, bench.rng
+    lane = Lane(bench, registers)
+    plan = Plan(bench, coder, build.reset_profile)
+    actions = []
+    first = random_profile(build, rng, 1, soft_en=0)
+    plan.commits.append((8, first, BOTH))
+    actions.append((8, lambda edge: lane.commit(first, edge)))
+    plan.idle(4)
+    tag = 2
+    at_start = []
+    last = 8
+    while len(at_start) < 10:
+        profile = plan.adopted(plan.index) or plan.profile
+        if plan.index > last + 60:
+            # half of them meet a pending profile, committed inside the codeword before, that the
+            # strobe itself adopts
+            early, early_at = None, None
+            if rng.random() < 0.5:
+                carrier = plan.codeword(errors=rng.randint(0, profile.t))
+                early = random_profile(build, rng, tag)
+                tag += 1
+                early_at = carrier["index"] + 2
+                plan.commits.append((early_at, early, BOTH))
+            plan.filler(rng.randint(0, 4))
+            index = plan.index
+            late = random_profile(build, rng, tag)
+            tag += 1
+            plan.commits.append((index, late, BOTH))
+
+            async def both(edge, early=early, early_at=early_at, late=late, target=index):
+                aligned = cocotb.start_soon(lane.start_at(plan.start + target, then=rng.randint(0, 6)))
+                if early is not None:
+                    await lane.commit(early, plan.start + early_at)
+                await lane.commit(late, plan.start + target)
+                await aligned
+
+            actions.append((last + 20, both))
+            record = plan.codeword(errors=rng.randint(0, plan.adopted(index).t))
+            at_start.append((index, late, record))
+            last = index
+            continue
+        plan.codeword(errors=rng.randint(0, profile.t))
+    for _ in range(3):
+        plan.codeword(errors=rng.randint(0, (plan.adopted(plan.index) or plan.profile).t))
+    plan.filler()
+
+    await run_plan(bench, plan, actions)
+    await bench.tx_source.wait()
+    lane.feed(40)
+    board = await finish(bench, registers, coder)
+    plan.check_edges()
+    lane.check_targets()
+    check_rx_tags(plan)
+    check_tx_words(board, lane)
+    counter_reads(bench)
+
+    # the start in the commit's cycle keeps the old profile, the next start takes the new one
+    messages = board.tx.messages()
+    starts = rx_starts(bench)
+    for index, profile, record in at_start:
+        edge = plan.start + index
+        assert record["profile"] != profile
+        after = [tag for s, tag in starts if s > edge]
+        assert after and after[0] == profile.tag, f"receive strobe after edge {edge} did not adopt tag {profile.tag}"
+        opened = [m for m in messages if m["start_edge"] == edge]
+        later = [m for m in messages if m["start_edge"] > edge]
+        assert opened and opened[0]["tag"] != profile.tag, f"transmit message at edge {edge} took the new commit"
+        latest = [p for e, p in lane.tx_commits if later and e < later[0]["start_edge"]]
+        assert later and later[0]["tag"] == latest[-1].tag, f"transmit message after edge {edge} kept an old profile"
+    bench.log.info(f"commit at start: {len(at_start)} commits in the cycle of a receive strobe and a "
+                   f"transmit message start")
+
+
+@cocotb.test()
+async def presetn_traffic(dut):
+    bench, registers, coder = await setup(dut, seed_for(1103), 30000)
+    build, rng = bench.build, bench.rng
+    lane = Lane(bench, registers)
+    plan = Plan(bench, coder, build.reset_profile)
+    actions = []
+    long = random_profile(build, rng, 21, n=rng.randint(build.n_max - 60, build.n_max), soft_en=0)
+    plan.commits.append((8, long, BOTH))
+    actions.append((8, lambda edge: lane.commit(long, edge)))
+    plan.idle(4)
+    for _ in range(4):
+        plan.codeword(errors=rng.randint(0, long.t))
+    after = Profile(long.n, long.k, long.t, 0, 0, 0, 22)
+    strobes, accesses = [], []
+
+    # presetn seen at the edge of a receive strobe and a transmit message start; the first access
+    # after it is a shadow read, then a PROF_CTL write that starts a commit
+    for number in range(2):
+        index = plan.index
+        held = plan.codeword(errors=rng.randint(0, long.t))
+        strobes.append((index, held))
+        if number:
+            plan.commits.append((index + 16, after, BOTH))
+        else:
+            plan.assume(build.reset_profile, index + 16)
+
+        async def preset(edge, number=number):
+            aligned = cocotb.start_soon(lane.start_at(edge, then=24))
+            await bench.edge_at(edge - 1)
+            record = await bench.reset_assert("presetn")
+            assert record.first == edge, f"presetn first seen at edge {record.first}, planned {edge}"
+            if number:
+                counts = registers.queue([(True, regs.PROF_CTL, regs.ctl_word(after), 0xF),
+                                          (True, regs.PROF_NK, regs.nk_word(after), 0xF),
+                                          (True, regs.COMMIT, BOTH, 0xF)])
+            else:
+                counts = registers.queue([(False, regs.PROF_NK, 0, 0xF), (False, regs.ID, 0, 0xF),
+                                          (False, regs.STATUS, 0, 0xF)])
+            await ClockCycles(dut.clk, rng.randint(4, 8))
+            await bench.reset_release(record)
+            records = [await bench.apb_done(count) for count in counts]
+            low = [e for e in bench.pready_low if e >= record.first]
+            ready = max(low) + 1
+            lane.tx_commits.append((ready - 1, build.reset_profile))
+            if number:
+                lane.tx_commits.append((records[-1].edge, after))
+            accesses.append((record, ready, records))
+            await aligned
+
+        actions.append((index, preset))
+
+        for count in range(7):
+            if count == 5 and not number:
+                again = plan.index + 2
+                plan.commits.append((again, long, BOTH))
+                actions.append((again, lambda edge: lane.commit(long, edge)))
+            plan.codeword(errors=rng.randint(0, (plan.adopted(plan.index) or long).t))
+    plan.filler()
+
+    await run_plan(bench, plan, actions)
+    await bench.tx_source.wait()
+    lane.feed(30)
+    board = await finish(bench, registers, coder)
+    plan.check_edges()
+    lane.check_targets()
+    check_rx_tags(plan)
+    check_tx_words(board, lane)
+    counter_reads(bench)
+
+    messages = board.tx.messages()
+    for (index, held), (record, ready, records) in zip(strobes, accesses):
+        edge = plan.start + index
+        low = [e for e in bench.pready_low if record.first <= e <= ready]
+        assert low == list(range(record.first, ready)), f"apb_pready not low over the whole presetn at {edge}"
+        assert records[0].edge == ready, f"first access after presetn at edge {records[0].edge}, pready rose at {ready}"
+        assert held["profile"] == long, "codeword at the presetn edge was planned under another profile"
+        opened = [m for m in messages if m["start_edge"] == edge]
+        assert opened and opened[0]["tag"] == long.tag, f"transmit message at the presetn edge {edge} changed profile"
+    shadow, _, status = accesses[0][2]
+    assert shadow.data == regs.nk_word(build.reset_profile), "shadow did not return to the reset profile"
+    assert status.data >> 16 & 3 == 3, f"STATUS 0x{status.data:x} after presetn shows no pending profile"
+    tags = {tag for _, tag in rx_starts(bench)} | {m["tag"] for m in messages}
+    assert tags <= {long.tag, after.tag, build.reset_profile.tag}, f"tags {sorted(tags)} after presetn"
+
+
+def aligned_profile(build, rng, tag):
+    """A profile whose k is a whole number of beats, so messages end on a beat boundary."""
+    t = rng.randint(1, 16)
+    k = build.w * rng.randint(11, (build.n_max - 2 * t) // build.w)
+    profile = Profile(k + 2 * t, k, t, rng.randint(0, build.eta_max), rng.randint(0, 1), 0, tag)
+    assert profile.check(build)
+    return profile
+
+
+@cocotb.test()
+async def commit_latency_phases(dut):
+    bench, registers, coder = await setup(dut, seed_for(1104), 30000)
+    build, rng = bench.build, bench.rng
+    w = build.w
+    lane = Lane(bench, registers)
+    plan = Plan(bench, coder, build.reset_profile)
+    actions = []
+    phases = {}
+    idle_reads = []
+    plan.idle(4)
+    tag = 1
+
+    def codewords(until):
+        while plan.index < until:
+            profile = plan.adopted(plan.index) or plan.profile
+            plan.codeword(errors=rng.randint(0, profile.t))
+
+    # transmit idle: every message ends on a beat boundary, and each commit meets an empty encoder
+    index = 8
+    start = index
+    for number in range(5):
+        profile = aligned_profile(build, rng, tag)
+        tag += 1
+        plan.commits.append((index, profile, BOTH))
+
+        async def idle(edge, p=profile, number=number):
+            if number:
+                current = lane.tx_commits[-1][1]
+                room = edge - 10 - bench.now()
+                count = max(1, int(room * TX_RATE) // (current.k // w))
+                lane.feed(count * current.k // w)
+                await bench.tx_source.wait()
+                assert bench.now() < edge - 8, f"transmit messages ahead of edge {edge} were late"
+            await lane.commit(p, edge)
+            idle_reads.append((edge, p, await lane.read_after(regs.STATUS, edge + 3)))
+
+        actions.append((index, idle))
+        codewords(index + 1)
+        index += rng.randint(50, 70)
+    codewords(index)
+    phases["idle"] = (start, index)
+
+    # transmit busy at full rate, then held by backpressure around each commit
+    async def feed_busy(edge):
+        lane.feed(len(plan.stream.entries) - (edge - plan.start) + 60)
+
+    actions.append((index - 20, feed_busy))
+    for case in ("busy", "held"):
+        start = index
+        for number in range(8):
+            profile = random_profile(build, rng, tag)
+            tag += 1
+            plan.commits.append((index, profile, BOTH))
+            if case == "busy":
+                actions.append((index, lambda edge, p=profile: lane.commit(p, edge)))
+            else:
+                before, length = rng.randint(2, 8), rng.randint(6, 24)
+
+                async def held(edge, p=profile, before=before, length=length):
+                    async def hold():
+                        await bench.falling_after(edge - before)
+                        lane.hold = True
+                        await bench.falling_after(edge + length)
+                        lane.hold = False
+
+                    holding = cocotb.start_soon(hold())
+                    await lane.commit(p, edge)
+                    await holding
+
+                actions.append((index, held))
+            codewords(index + 1)
+            index += rng.randint(30, 60)
+        codewords(index)
+        phases[case] = (start, index)
+    plan.filler()
+
+    await run_plan(bench, plan, actions)
+    lane.hold = False
+    board = await finish(bench, registers, coder)
+    plan.check_edges()
+    check_rx_tags(plan)
+    check_tx_words(board, lane)
+    counter_reads(bench)
+
+    # idle: STATUS three cycles after the commit shows the new transmit tag and nothing pending
+    for edge, profile, read in idle_reads:
+        assert read.data >> 8 & 0xFF == profile.tag and not read.data >> 17 & 1, \
+            f"STATUS 0x{read.data:x} three cycles after the idle commit at edge {edge}"
+    shortest = min(ceil_div(p.n, w) for _, p, _ in idle_reads)
+    bench.log.info(f"commit latency, transmit idle: {len(idle_reads)} commits taken within 2 cycles "
+                   f"(STATUS at c + 3), at most {2 / shortest:.2f} codeword times")
+    figures = {}
+    for case, (first, last) in phases.items():
+        since, until = plan.start + first, plan.start + last
+        rx = rx_latency(bench, plan, lane, since, until)
+        tx = tx_latency(board, lane, since, until)
+        if case != "idle":
+            assert len(tx) >= 6, f"only {len(tx)} transmit commits measured with the encoder {case}"
+        if case == "held":
+            covered = sum(1 for edge, _ in lane.tx_commits if since <= edge < until and edge in lane.held)
+            assert covered >= 6, f"only {covered} commits met a held m_axis_tx_tready"
+        figures[case] = report(bench, case, rx, tx)
+
+
+@cocotb.test()
+async def status_after_presetn(dut):
+    bench, registers, coder = await setup(dut, seed_for(1105), 20000)
+    build, rng = bench.build, bench.rng
+    lane = Lane(bench, registers)
+    long = random_profile(build, rng, 31, n=build.n_max, soft_en=0)
+    await lane.commit(long, bench.now() + 10)
+    plan = Plan(bench, coder, long, lead=0)
+    plan.codeword(errors=rng.randint(0, long.t))
+    held = plan.codeword(errors=rng.randint(0, long.t))
+    plan.assume(build.reset_profile, held["index"] + 16)
+    for _ in range(4):
+        plan.codeword(errors=rng.randint(0, build.reset_profile.t))
+    plan.filler()
+    lane.feed(60)
+    traffic = cocotb.start_soon(run_plan(bench, plan, []))
+
+    # presetn in the middle of the second codeword, with a transmit message open; STATUS is the
+    # first access after it
+    while plan.start is None:
+        await ClockCycles(dut.clk, 1)
+    await bench.edge_at(plan.start + plan.codewords[1]["index"] + 4)
+    record = await bench.reset_assert("presetn")
+    status = cocotb.start_soon(registers.read(regs.STATUS))
+    await ClockCycles(dut.clk, 5)
+    await bench.reset_release(record)
+    read = await status
+    await traffic
+    board = await finish(bench, registers, coder)
+    check_rx_tags(plan)
+    counter_reads(bench)
+    assert read.data >> 16 & 3 == 3, f"STATUS 0x{read.data:x} in the first cycle after presetn shows no pending profile"
+    assert board.tx.messages(), "no transmit traffic"
