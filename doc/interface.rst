@@ -680,12 +680,17 @@ Requests that meet
 
    * - Meeting
      - Outcome
-   * - A commit and a start strobe accepted at the same edge
-     - the strobe's codeword keeps the previous profile
+   * - A commit and a codeword start at the same edge (a start strobe accepted,
+       or a message's first symbol transferred)
+     - the codeword keeps the previous profile
+   * - A rejected strobe while a profile is pending
+     - the strobe adopts the pending profile and reports its tag
    * - Two commits before a codeword starts
      - the later one is adopted, the earlier is never carried
    * - A commit while the other direction holds an unadopted pending profile
      - each named direction's pending profile is replaced
+   * - A ``COMMIT`` write with both direction bits zero
+     - no commit, and no PSLVERR whatever the shadow holds
    * - A counter clear and an event in one cycle
      - the counter equals the event's increment
    * - A counter read and an event in one cycle
@@ -694,3 +699,12 @@ Requests that meet
      - the bit stays set
    * - An APB access while ``presetn`` is asserted
      - not accepted, ``apb_pready`` stays low
+   * - ``presetn`` while a direction holds an unadopted pending profile
+     - the pending profile is still adopted at a boundary before the release,
+       and the reset profile replaces it at the release
+   * - ``presetn`` and a header strobe at the same edge
+     - the strobe is rejected, because the bank is no longer valid
+   * - ``rst_n`` released while ``presetn`` is asserted
+     - the datapaths take the last profile committed before ``presetn``, and
+       the reset profile at their next boundary after the release of
+       ``presetn``

@@ -192,9 +192,9 @@ def rx_latency(bench, plan, lane, since=None, until=None):
 
 
 def tx_latency(board, lane, since=None, until=None):
-    """(cycles, cycles net of held output, codeword times net) from every transmit commit made while
-    a message was open to the next message start. Cycles with m_axis_tx_tready low are not counted
-    against the target, because no symbol moves in them."""
+    """(cycles, cycles net of held output, codeword times net, codeword times) from every transmit
+    commit made while a message was open to the next message start. Cycles with m_axis_tx_tready
+    low are not counted against the target, because no symbol moves in them."""
     w = board.build.w
     messages = board.tx.messages()
     figures = []
@@ -209,7 +209,7 @@ def tx_latency(board, lane, since=None, until=None):
             continue
         net = adopt - edge - sum(1 for held in lane.held if edge < held <= adopt)
         codeword_time = ceil_div(before[-1]["profile"].n, w)
-        figures.append((adopt - edge, net, net / codeword_time))
+        figures.append((adopt - edge, net, net / codeword_time, (adopt - edge) / codeword_time))
     return figures
 
 
@@ -387,10 +387,12 @@ async def switch_traffic(dut):
 
 def report(bench, case, rx, tx):
     worst_rx = max(rx, key=lambda f: f[1], default=(0, 0.0))
-    worst_tx = max(tx, key=lambda f: f[2], default=(0, 0, 0.0))
+    worst_tx = max(tx, key=lambda f: f[2], default=(0, 0, 0.0, 0.0))
+    raw_tx = max((f[3] for f in tx), default=0.0)
     bench.log.info(f"commit latency, transmit {case}: receive worst {worst_rx[0]} cycles "
                    f"{worst_rx[1]:.2f} codeword times over {len(rx)}; transmit worst {worst_tx[0]} cycles, "
-                   f"{worst_tx[1]} net of held output, {worst_tx[2]:.2f} codeword times over {len(tx)}")
+                   f"{worst_tx[1]} net of held output, {worst_tx[2]:.2f} codeword times over {len(tx)}, "
+                   f"{raw_tx:.2f} counting held cycles")
     for figure in rx:
         assert figure[1] <= 2, f"receive commit took {figure[0]} cycles, {figure[1]:.2f} codeword times"
     for figure in tx:

@@ -78,7 +78,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 |---|---|---|---|
 | input stalls on the large build at full rate | none | 0 cycles without tready over 1,273 back-to-back beats and 35 random commits | `make test` (`test_large_line_rate`) |
 | release latency of every beat and codeword end | exactly 1,024 cycles | 1,024 minimum and maximum | `make test` (`test_large_line_rate`) |
-| commit taking effect | within two codeword times | worst 19 cycles, 0.90 of a codeword time, over 13 commits in traffic | `make test` (`test_large_commit_latency`) |
+| commit taking effect, transmit side busy, idle or held by backpressure | within two codeword times | worst 1.08 codeword times, a transmit commit held by backpressure (23 cycles, 13 without the cycles in which `m_axis_tx_tready` was low); receive worst 1.00, transmit busy worst 1.00, transmit idle within 2 cycles; 49 receive and 53 transmit commits | `make test` (`test_large_profile_latency`, `test_large_profile_switches`) |
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
@@ -102,10 +102,16 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   reset in the middle of soft work in the Chase bench, and the re-syndrome
   check (M28) cannot fail behind a correct winner search, so it needs an
   equivalence proof. They are listed in `dv/mutants/open.tsv`.
-- The fourth target is measured with the transmit side idle only
-  (`test_large_commit_latency`); commits with the transmit side busy or held
-  by backpressure are covered in the encoder's unit bench, not at the top
-  level.
+- The fourth target counts a transmit commit under backpressure without the
+  cycles in which `m_axis_tx_tready` holds the output, because no symbol moves
+  in them. A hold longer than about one codeword time would carry any commit
+  past two codeword times of wall clock.
+- A `STATUS` read in the first cycle after `presetn` shows no pending profile
+  on either direction, while the model shows the reset profile pending at
+  once. A read four cycles later agrees with the model. The interface
+  specification gives no latency for `STATUS`, so the model or the
+  specification needs a decision (`test_large_status_after_presetn`, marked
+  as an expected failure).
 - A soft-decode timeout is checked only for the fifth failure of a burst
   (all four contexts busy); a result that misses its lock is not provoked at
   the top level.
