@@ -105,3 +105,7 @@ def test_large_profile_latency():
                           "shows the reset profile pending", strict=True)
 def test_large_status_after_presetn():
     run("large", "top_profiles", "status_after_presetn")
+
+
+def test_small_profile_switches():
+    run("small", "top_profiles", "switch_traffic")

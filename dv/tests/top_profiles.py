@@ -445,8 +445,21 @@ async def commit_at_start(dut):
             last = index
             continue
         plan.codeword(errors=rng.randint(0, profile.t))
-    for _ in range(3):
-        plan.codeword(errors=rng.randint(0, (plan.adopted(plan.index) or plan.profile).t))
+    plan.codeword(errors=rng.randint(0, (plan.adopted(plan.index) or plan.profile).t))
+
+    # a rejected strobe cuts a codeword while a profile is pending, and adopts it
+    plan.filler()
+    cut = plan.index
+    plan.stream.strobe()
+    plan.stream.put(coder.codeword(plan.adopted(cut))[:4 * build.w])
+    pending = random_profile(build, rng, tag)
+    plan.commits.append((cut + 2, pending, BOTH))
+    actions.append((cut + 2, lambda edge: lane.commit(pending, edge)))
+    rejected = plan.index
+    plan.stream.strobe(0, build.w + 3)
+    plan.filler()
+    for _ in range(2):
+        plan.codeword(errors=rng.randint(0, pending.t))
     plan.filler()
 
     await run_plan(bench, plan, actions)
@@ -472,6 +485,9 @@ async def commit_at_start(dut):
         assert opened and opened[0]["tag"] != profile.tag, f"transmit message at edge {edge} took the new commit"
         latest = [p for e, p in lane.tx_commits if later and e < later[0]["start_edge"]]
         assert later and later[0]["tag"] == latest[-1].tag, f"transmit message after edge {edge} kept an old profile"
+    user = rx_out_user(bench.rx_out[plan.start + rejected + LATENCY][1])
+    assert user["rej"] and user["sop_tag"] == pending.tag, \
+        f"rejected strobe with a pending profile: {user}"
     bench.log.info(f"commit at start: {len(at_start)} commits in the cycle of a receive strobe and a "
                    f"transmit message start")
 

@@ -78,7 +78,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 |---|---|---|---|
 | input stalls on the large build at full rate | none | 0 cycles without tready over 1,273 back-to-back beats and 35 random commits | `make test` (`test_large_line_rate`) |
 | release latency of every beat and codeword end | exactly 1,024 cycles | 1,024 minimum and maximum | `make test` (`test_large_line_rate`) |
-| commit taking effect, transmit side busy, idle or held by backpressure | within two codeword times | worst 1.08 codeword times, a transmit commit held by backpressure (23 cycles, 13 without the cycles in which `m_axis_tx_tready` was low); receive worst 1.00, transmit busy worst 1.00, transmit idle within 2 cycles; 49 receive and 53 transmit commits | `make test` (`test_large_profile_latency`, `test_large_profile_switches`) |
+| commit taking effect, transmit side busy, idle or held by backpressure | within two codeword times | worst 1.08 codeword times, a transmit commit held by backpressure (13 cycles without the 10 in which `m_axis_tx_tready` was low, at most 2.00 codeword times with them); receive worst 1.00, transmit busy worst 1.00, transmit idle within 2 cycles; 49 receive and 53 transmit commits | `make test` (`test_large_profile_latency`, `test_large_profile_switches`) |
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
