@@ -501,19 +501,28 @@ async def presetn_traffic(dut):
     actions = []
     long = random_profile(build, rng, 21, n=rng.randint(build.n_max - 60, build.n_max), soft_en=0)
     plan.commits.append((8, long, BOTH))
-    actions.append((8, lambda edge: lane.commit(long, edge)))
+
+    async def begin(edge):
+        await lane.commit(long, edge)
+        lane.feed(30)
+
+    actions.append((8, begin))
     plan.idle(4)
     for _ in range(4):
         plan.codeword(errors=rng.randint(0, long.t))
     after = Profile(long.n, long.k, long.t, 0, 0, 0, 22)
+    early = Profile(long.n, long.k, long.t, 1, 0, 0, 23)
     strobes, accesses = [], []
 
-    # presetn seen at the edge of a receive strobe and a transmit message start; the first access
-    # after it is a shadow read, then a PROF_CTL write that starts a commit
+    # presetn seen at the edge of a receive strobe and a transmit message start, the first time
+    # with a profile pending; the first access after it is a shadow read, then a PROF_CTL write
+    # that starts a commit
     for number in range(2):
         index = plan.index
+        if not number:
+            plan.commits.append((index - 6, early, BOTH))
         held = plan.codeword(errors=rng.randint(0, long.t))
-        strobes.append((index, held))
+        strobes.append((index, held, long if number else early))
         if number:
             plan.commits.append((index + 16, after, BOTH))
         else:
@@ -521,6 +530,8 @@ async def presetn_traffic(dut):
 
         async def preset(edge, number=number):
             aligned = cocotb.start_soon(lane.start_at(edge, then=24))
+            if not number:
+                await lane.commit(early, edge - 6)
             await bench.edge_at(edge - 1)
             record = await bench.reset_assert("presetn")
             assert record.first == edge, f"presetn first seen at edge {record.first}, planned {edge}"
@@ -563,19 +574,20 @@ async def presetn_traffic(dut):
     counter_reads(bench)
 
     messages = board.tx.messages()
-    for (index, held), (record, ready, records) in zip(strobes, accesses):
+    for (index, held, expected), (record, ready, records) in zip(strobes, accesses):
         edge = plan.start + index
         low = [e for e in bench.pready_low if record.first <= e <= ready]
         assert low == list(range(record.first, ready)), f"apb_pready not low over the whole presetn at {edge}"
         assert records[0].edge == ready, f"first access after presetn at edge {records[0].edge}, pready rose at {ready}"
-        assert held["profile"] == long, "codeword at the presetn edge was planned under another profile"
+        assert held["profile"] == expected, "codeword at the presetn edge was planned under another profile"
         opened = [m for m in messages if m["start_edge"] == edge]
-        assert opened and opened[0]["tag"] == long.tag, f"transmit message at the presetn edge {edge} changed profile"
+        assert opened and opened[0]["tag"] == expected.tag, \
+            f"transmit message at the presetn edge {edge} has tag {opened[0]['tag'] if opened else None}"
     shadow, _, status = accesses[0][2]
     assert shadow.data == regs.nk_word(build.reset_profile), "shadow did not return to the reset profile"
     assert status.data >> 16 & 3 == 3, f"STATUS 0x{status.data:x} after presetn shows no pending profile"
     tags = {tag for _, tag in rx_starts(bench)} | {m["tag"] for m in messages}
-    assert tags <= {long.tag, after.tag, build.reset_profile.tag}, f"tags {sorted(tags)} after presetn"
+    assert tags <= {long.tag, early.tag, after.tag, build.reset_profile.tag}, f"tags {sorted(tags)} after presetn"
 
 
 def aligned_profile(build, rng, tag):
