@@ -283,6 +283,22 @@ def check_tx_words(board, lane):
     return len(tags)
 
 
+def report(bench, case, rx, tx):
+    worst_rx = max(rx, key=lambda f: f[1], default=(0, 0.0))
+    worst_tx = max(tx, key=lambda f: f[2], default=(0, 0, 0.0, 0.0))
+    raw_tx = max((f[3] for f in tx), default=0.0)
+    text = f"commit latency, transmit {case}: receive worst {worst_rx[0]} cycles, " \
+           f"{worst_rx[1]:.2f} codeword times over {len(rx)}"
+    if tx:
+        text += f"; transmit worst {worst_tx[0]} cycles, {worst_tx[1]} net of held output, " \
+                f"{worst_tx[2]:.2f} codeword times over {len(tx)}, {raw_tx:.2f} counting held cycles"
+    bench.log.info(text)
+    for figure in rx:
+        assert figure[1] <= 2, f"receive commit took {figure[0]} cycles, {figure[1]:.2f} codeword times"
+    for figure in tx:
+        assert figure[2] <= 2, f"transmit commit took {figure[1]} cycles net, {figure[2]:.2f} codeword times"
+
+
 @cocotb.test()
 async def switch_traffic(dut):
     bench, registers, coder = await setup(dut, seed_for(1101), 30000)
@@ -385,21 +401,6 @@ async def switch_traffic(dut):
     report(bench, "busy", rx, tx)
 
 
-def report(bench, case, rx, tx):
-    worst_rx = max(rx, key=lambda f: f[1], default=(0, 0.0))
-    worst_tx = max(tx, key=lambda f: f[2], default=(0, 0, 0.0, 0.0))
-    raw_tx = max((f[3] for f in tx), default=0.0)
-    bench.log.info(f"commit latency, transmit {case}: receive worst {worst_rx[0]} cycles "
-                   f"{worst_rx[1]:.2f} codeword times over {len(rx)}; transmit worst {worst_tx[0]} cycles, "
-                   f"{worst_tx[1]} net of held output, {worst_tx[2]:.2f} codeword times over {len(tx)}, "
-                   f"{raw_tx:.2f} counting held cycles")
-    for figure in rx:
-        assert figure[1] <= 2, f"receive commit took {figure[0]} cycles, {figure[1]:.2f} codeword times"
-    for figure in tx:
-        assert figure[2] <= 2, f"transmit commit took {figure[1]} cycles net, {figure[2]:.2f} codeword times"
-    return worst_rx, worst_tx
-
-
 @cocotb.test()
 async def commit_at_start(dut):
     bench, registers, coder = await setup(dut, seed_for(1102), 30000)
@@ -465,6 +466,11 @@ async def commit_at_start(dut):
     await run_plan(bench, plan, actions)
     await bench.tx_source.wait()
     lane.feed(40)
+
+    # a COMMIT write naming no direction is no commit, whatever the shadow holds
+    await registers.write(regs.PROF_NK, regs.nk_word(Profile(10, 2, 4)))
+    empty = await registers.write(regs.COMMIT, 0)
+    assert not empty.slverr, "a COMMIT write naming no direction was refused"
     board = await finish(bench, registers, coder)
     plan.check_edges()
     lane.check_targets()
@@ -691,7 +697,6 @@ async def commit_latency_phases(dut):
     shortest = min(ceil_div(p.n, w) for _, p, _ in idle_reads)
     bench.log.info(f"commit latency, transmit idle: {len(idle_reads)} commits taken within 2 cycles "
                    f"(STATUS at c + 3), at most {2 / shortest:.2f} codeword times")
-    figures = {}
     for case, (first, last) in phases.items():
         since, until = plan.start + first, plan.start + last
         rx = rx_latency(bench, plan, lane, since, until)
@@ -701,7 +706,7 @@ async def commit_latency_phases(dut):
         if case == "held":
             covered = sum(1 for edge, _ in lane.tx_commits if since <= edge < until and edge in lane.held)
             assert covered >= 6, f"only {covered} commits met a held m_axis_tx_tready"
-        figures[case] = report(bench, case, rx, tx)
+        report(bench, case, rx, tx)
 
 
 @cocotb.test()
