@@ -106,6 +106,11 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   cycles in which `m_axis_tx_tready` holds the output, because no symbol moves
   in them. A hold longer than about one codeword time would carry any commit
   past two codeword times of wall clock.
+- Two rows of the table of requests that meet in the interface specification
+  come from the model and are not run at the top level: `presetn` with a
+  header strobe at the same edge, and `rst_n` released while `presetn` is
+  asserted. The profile cases under traffic run on the large build, and only
+  the switch case also runs on the small build.
 - A `STATUS` read in the first cycle after `presetn` shows no pending profile
   on either direction, while the model shows the reset profile pending at
   once. A read four cycles later agrees with the model. The interface
@@ -120,4 +125,5 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
 - `bash .ci/run` takes about three quarters of an hour on eight cores, well
   over the ten-minute aim: the top-level tests build the design six times and
   run their cases one after another within each file, and every mutant builds
-  its own bench.
+  its own bench. The profile cases share the `test_top.py` build, so they add
+  about eight minutes to that file, measured case by case and not in a CI run.
