@@ -78,7 +78,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 |---|---|---|---|
 | input stalls on the large build at full rate | none | 0 cycles without tready over 1,273 back-to-back beats and 35 random commits | `make test` (`test_large_line_rate`) |
 | release latency of every beat and codeword end | exactly 1,024 cycles | 1,024 minimum and maximum | `make test` (`test_large_line_rate`) |
-| commit taking effect | within two codeword times | worst 19 cycles, 0.90 of a codeword time, over 13 commits in traffic | `make test` (`test_large_commit_latency`) |
+| commit taking effect, transmit side busy, idle or held by backpressure | within two codeword times | worst 1.08 codeword times, a transmit commit held by backpressure (13 cycles without the 10 in which `m_axis_tx_tready` was low, at most 2.00 codeword times with them); receive worst 1.00, transmit busy worst 1.00, transmit idle within 2 cycles; 49 receive and 53 transmit commits | `make test` (`test_large_profile_latency`, `test_large_profile_switches`) |
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
@@ -103,10 +103,21 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   reset in the middle of soft work in the Chase bench, and the re-syndrome
   check (M28) cannot fail behind a correct winner search, so it needs an
   equivalence proof. They are listed in `dv/mutants/open.tsv`.
-- The fourth target is measured with the transmit side idle only
-  (`test_large_commit_latency`); commits with the transmit side busy or held
-  by backpressure are covered in the encoder's unit bench, not at the top
-  level.
+- The fourth target counts a transmit commit under backpressure without the
+  cycles in which `m_axis_tx_tready` holds the output, because no symbol moves
+  in them. A hold longer than about one codeword time would carry any commit
+  past two codeword times of wall clock.
+- Two rows of the table of requests that meet in the interface specification
+  come from the model and are not run at the top level: `presetn` with a
+  header strobe at the same edge, and `rst_n` released while `presetn` is
+  asserted. The profile cases under traffic run on the large build, and only
+  the switch case also runs on the small build.
+- A `STATUS` read in the first cycle after `presetn` shows no pending profile
+  on either direction, while the model shows the reset profile pending at
+  once. A read four cycles later agrees with the model. The interface
+  specification gives no latency for `STATUS`, so the model or the
+  specification needs a decision (`test_large_status_after_presetn`, marked
+  as an expected failure).
 - Soft overload is checked with runs of 64 and 24 hard failures
   (`test_top_chase.py`), but a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock, so the second case is
@@ -118,4 +129,5 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
 - `bash .ci/run` takes about three quarters of an hour on eight cores, well
   over the ten-minute aim: the top-level tests build the design six times and
   run their cases one after another within each file, and every mutant builds
-  its own bench.
+  its own bench. The profile cases share the `test_top.py` build, so they add
+  about eight minutes to that file, measured case by case and not in a CI run.
