@@ -1,8 +1,8 @@
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 
-UNITS ?= crs_rx_front crs_syndrome crs_bm crs_chien_forney crs_delay_buffer crs_soft_queue \
-  crs_rx_out crs_encoder crs_regs
+include units.mk
+UNITS ?= $(BLOCK_UNITS)
 NUM_CORES ?= 4
 WORK_HOME ?= $(abspath $(CURDIR)/../build/syn)
 
@@ -19,13 +19,27 @@ ORFS = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Yosys's abc can hang on a long TMPDIR, so the system default is used.
 unexport TMPDIR
 
-.PHONY: synth summary clean $(addprefix unit-,$(UNITS))
+.PHONY: synth units block summary clean $(addprefix unit-,$(UNITS) $(BLOCK_UNITS))
 
-synth: $(addprefix unit-,$(UNITS))
+synth: block
+
+# chosen units alone
+units: $(addprefix unit-,$(UNITS))
 	@$(MAKE) --no-print-directory summary
 
+# whole block, from the unit netlists and the glue of the top
+TOP_RESULTS = $(WORK_HOME)/results/asap7/crs_rsfec/crs_rsfec_top
+block: $(addprefix unit-,$(BLOCK_UNITS))
+	@echo "synth crs_rsfec_top"
+	@rm -f $(WORK_HOME)/reports/asap7/crs_rsfec/crs_rsfec_top/synth_summary.txt
+	@$(ORFS) DESIGN_NAME=crs_rsfec_top clean_synth > $(WORK_HOME)/crs_rsfec_top.log 2>&1
+	@( $(ORFS) DESIGN_NAME=crs_rsfec_top $(TOP_RESULTS)/1_2_yosys.v && \
+	   $(ORFS) DESIGN_NAME=crs_rsfec_top run RUN_SCRIPT=$(CURDIR)/block_sta.tcl RUN_LOG_NAME_STEM=1_3_sta ) \
+	   >> $(WORK_HOME)/crs_rsfec_top.log 2>&1 || echo "synth crs_rsfec_top failed, see $(WORK_HOME)/crs_rsfec_top.log"
+	@$(MAKE) --no-print-directory summary UNITS="$(BLOCK_UNITS) crs_rsfec_top"
+
 # one unit
-$(addprefix unit-,$(UNITS)): unit-%:
+$(sort $(addprefix unit-,$(UNITS) $(BLOCK_UNITS))): unit-%:
 	@mkdir -p $(WORK_HOME)
 	@echo "synth $*"
 	@rm -f $(WORK_HOME)/reports/asap7/crs_rsfec/$*/synth_summary.txt

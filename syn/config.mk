@@ -18,13 +18,15 @@ export SDC_FILE = $(SYN_DIR)/crs_rsfec.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The whole block keeps every module above the size below as its own
-# netlist, so a module that is instantiated many times (Chase lanes, Fano
-# contexts) is mapped once. A flat run of the block did not finish mapping in
-# 46 minutes.
+# The block is synthesized bottom up. Every unit that the top instantiates is
+# mapped in its own run, and the top run maps only the glue around them, with
+# the units left as black boxes. The block timing run links all the netlists.
+# A flat run of the block did not finish mapping in 46 minutes, and a run that
+# kept the hierarchy was still mapping after 80 minutes.
+include $(SYN_DIR)/units.mk
+export BLOCK_UNITS
 ifeq ($(DESIGN_NAME),crs_rsfec_top)
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 10000
+export SYNTH_BLACKBOXES = $(BLOCK_UNITS)
 endif
 
 # large build, per top

@@ -17,12 +17,26 @@ for unit in "$@"; do
     continue
   fi
 
-  read -r cells area macros < <(awk '
-    / cells$/ { cells = $1 }
-    /fakeram7_256x256$/ { macros += $1 }
-    /Chip area for module/ { area = $NF }
-    END { print cells, area, macros + 0 }' "$reports/synth_stat.txt")
+  # the block row counts the linked unit netlists and the glue
+  if [[ $unit == crs_rsfec_top ]]; then
+    read -r _ cells _ area _ macros < "$reports/block_stat.txt"
+    steps=(1_1_yosys_canonicalize 1_2_yosys 1_3_sta)
+  else
+    read -r cells area macros < <(awk '
+      / cells$/ { cells = $1 }
+      /fakeram7_256x256$/ { macros += $1 }
+      /Chip area for module/ { area = $NF }
+      END { print cells, area, macros + 0 }' "$reports/synth_stat.txt")
+    steps=(1_1_yosys_canonicalize 1_2_yosys 1_synth)
+  fi
   read -r _ wns _ tns _ fails _ reg2reg _ < "$reports/synth_summary.txt"
+  logs_of_steps=()
+  for step in "${steps[@]}"; do
+    logs_of_steps+=("$logs/$step.log")
+  done
+  for figure in "$cells" "$area" "$macros" "$wns" "$reg2reg"; do
+    [[ $figure =~ ^-?[0-9.]+$ ]] || { echo "$unit: unparsed figure '$figure'" >&2; exit 1; }
+  done
 
   # elapsed time and peak memory that the flow's time wrapper logs
   read -r seconds peak < <(awk '
@@ -35,7 +49,7 @@ for unit in "$@"; do
       if (kb > peak) peak = kb
     }
     END { printf "%d %d\n", seconds, peak / 1024 }' \
-    "$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log" "$logs/1_synth.log")
+    "${logs_of_steps[@]}")
 
   printf '%-18s %8s %10.1f %6s %8s %8s %8s %6s %7s %7s\n' \
     "$unit" "$cells" "$area" "$macros" "$wns" "$reg2reg" "$tns" "$fails" "$seconds" "$peak"

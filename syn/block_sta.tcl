@@ -1,0 +1,38 @@
+# load_design of the timing script returns at once on a linked design
+source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+
+# unit netlists, then the glue
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
+set results [file dirname $::env(RESULTS_DIR)]
+foreach unit $::env(BLOCK_UNITS) {
+  read_verilog $results/$unit/1_2_yosys.v
+}
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+source $::env(PLATFORM_DIR)/setRC.tcl
+
+# cells and area of the linked block
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+set out [open $::env(REPORTS_DIR)/block_stat.txt w]
+puts $out [format "cells %d area %.1f macros %d" $cells $area $macros]
+close $out
+
+source [file join [file dirname [info script]] sta.tcl]

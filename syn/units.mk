@@ -1,0 +1,3 @@
+# units that crs_rsfec_top instantiates, synthesized one by one for the block
+BLOCK_UNITS = crs_regs crs_rx_front crs_syndrome crs_bm crs_chien_forney crs_delay_buffer \
+  crs_soft_queue crs_lrs_select crs_chase crs_hdr_dec crs_rx_out crs_encoder
