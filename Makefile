@@ -11,7 +11,7 @@ TOP := crs_rsfec_top
 LARGE_PARAMS := GF_M=10 BEAT_SYMS=48 N_MAX=1023 ETA_MAX=5 GF_POLY=1033 FCR=1 RESET_N=544 RESET_K=514
 SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=223
 
-.PHONY: all lint lint-large lint-small test elab elab-large elab-small header-target mutants synth venv clean
+.PHONY: all lint lint-large lint-small test elab elab-large elab-small formal header-target mutants synth venv clean
 
 all: lint elab test
 
@@ -39,6 +39,9 @@ elab-large elab-small: elab-%:
 
 test:
 	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile dv
+
+formal:
+	JOBS=$(JOBS) formal/run
 
 synth:
 	$(MAKE) -C syn synth

@@ -1,0 +1,123 @@
+module crs_rx_front_fv
+  import crs_pkg::*;
+#(
+    parameter int unsigned GF_M      = 2,
+    parameter int unsigned BEAT_SYMS = 2,
+    parameter int unsigned N_MAX     = 31
+) (
+    input logic clk,
+
+    input logic                                                            s_axis_rx_tvalid,
+    input logic             [GF_M*BEAT_SYMS*(1+REL_W)-1:0]                 s_axis_rx_tdata,
+    input crs_rx_in_tuser_t                                                s_axis_rx_tuser,
+    input logic                                                            commit,
+    input crs_profile_t                                                    commit_prof,
+    input logic             [                         1:0]                 hbank_valid,
+    input logic             [                         1:0][HDR_SYMS_W-1:0] hbank_syms
+);
+
+  localparam int unsigned NMin = CW_MIN_CYCLES * BEAT_SYMS;
+
+  logic rst_n;
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // register side: the profile changes only with its commit pulse
+  crs_profile_t regs_prof_q;
+  logic         regs_commit_q;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      regs_commit_q <= 1'b0;
+    end else begin
+      regs_commit_q <= commit;
+      if (commit) regs_prof_q <= commit_prof;
+    end
+  end
+
+  always_comb begin
+    assume (commit_prof.n >= N_W'(NMin) && commit_prof.n <= N_W'(N_MAX));
+    assume (hbank_syms[0] >= HDR_SYMS_W'(NMin) && hbank_syms[1] >= HDR_SYMS_W'(NMin));
+    if (init_q) assume (regs_prof_q.n >= N_W'(NMin) && regs_prof_q.n <= N_W'(N_MAX));
+  end
+
+  logic                   tready;
+  logic       [TAG_W-1:0] cur_tag;
+  logic                   pend;
+  crs_marks_t             marks;
+
+  crs_rx_front #(
+      .GF_M     (GF_M),
+      .BEAT_SYMS(BEAT_SYMS),
+      .N_MAX    (N_MAX)
+  ) dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .rst_edge_n              (rst_n),
+      .s_axis_rx_tvalid        (s_axis_rx_tvalid),
+      .s_axis_rx_tready        (tready),
+      .s_axis_rx_tdata         (s_axis_rx_tdata),
+      .s_axis_rx_tuser         (s_axis_rx_tuser),
+      .regs_front_commit_q     (regs_commit_q),
+      .regs_front_prof_q       (regs_prof_q),
+      .regs_front_hbank_valid_q(hbank_valid),
+      .regs_front_hbank_syms_q (hbank_syms),
+      .front_regs_cur_tag_q    (cur_tag),
+      .front_regs_pend_q       (pend),
+      .front_regs_hbank_use_q  (),
+      .front_rx_marks_q        (marks),
+      .front_rx_hard_q         (),
+      .front_rx_second_q       (),
+      .front_rx_conf_q         (),
+      .front_rx_bitconf_q      ()
+  );
+
+  // newest committed profile, delayed to the output row
+  crs_profile_t [FRONT_LATENCY:0] newest_q;
+  logic         [FRONT_LATENCY:0] settled_q;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      settled_q <= '0;
+    end else begin
+      newest_q  <= {newest_q[FRONT_LATENCY-1:0], regs_prof_q};
+      settled_q <= {settled_q[FRONT_LATENCY-1:0], 1'b1};
+    end
+  end
+
+  // profile of the codeword open at the output
+  logic         open_q;
+  crs_profile_t open_prof_q;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      open_q <= 1'b0;
+    end else begin
+      if (marks.eop || marks.abort) open_q <= 1'b0;
+      if (marks.sop) begin
+        open_q      <= 1'b1;
+        open_prof_q <= marks.sop_prof;
+      end
+    end
+  end
+
+  logic [TAG_W-1:0] cur_tag_q;
+  logic [TAG_W-1:0] newest_tag_q;
+
+  always_ff @(posedge clk) begin
+    cur_tag_q    <= cur_tag;
+    newest_tag_q <= newest_q[0].tag;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (marks.eop && open_q) assert (marks.eop_prof == open_prof_q);
+      if (marks.sop && settled_q[FRONT_LATENCY])
+        assert (marks.sop_prof == newest_q[FRONT_LATENCY-1]);
+      if (settled_q[2] && cur_tag != cur_tag_q) assert (cur_tag == newest_tag_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+[options]
+mode bmc
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top crs_rx_front_fv crs_pkg.sv crs_rx_front.sv crs_rx_front_fv.sv
+prep -top crs_rx_front_fv
+
+[files]
+../rtl/pkg/crs_pkg.sv
+../rtl/rx/crs_rx_front.sv
+crs_rx_front_fv.sv
