@@ -67,6 +67,14 @@ module crs_delay_buffer_chk
       delay_out_valid_q |-> delay_out_side_q == hist_side[hist_out_ptr])
   else $error("delay sideband differs from the row written %0d cycles earlier", LATENCY - 1);
 
+  // one row a cycle, so none is lost or repeated
+  assert property (@(posedge clk) disable iff (!rst_n) delay_out_valid_q && $past(
+      delay_out_valid_q
+  ) |-> delay_out_row_q == $past(
+      delay_out_row_q
+  ) + 1'b1)
+  else $error("delay row %0d follows row %0d", delay_out_row_q, $past(delay_out_row_q));
+
   // no stale sideband
   assert property (@(posedge clk) disable iff (!rst_n)
       !delay_out_valid_q |-> delay_out_side_q == '0)

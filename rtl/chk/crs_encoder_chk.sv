@@ -33,6 +33,9 @@ module crs_encoder_chk
     input crs_profile_t prof_cur_q,
     input crs_profile_t prof_next,
     // verilator lint_on UNUSEDSIGNAL
+    input logic         regs_enc_commit_q,
+    input crs_profile_t regs_enc_prof_q,
+    input logic         acc_idle,
     input logic         acc_start,
     input logic         acc_start_wait_q,
     input logic         frame_enc_start_d,
@@ -115,6 +118,34 @@ module crs_encoder_chk
   a_profile_adopted :
   assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> profile_ok(
       prof_next.n, prof_next.k, prof_next.t
+  ));
+
+  // newest committed profile
+  crs_profile_t committed_q;
+  crs_profile_t newest;
+
+  always_ff @(posedge clk) begin
+    if (!prof_ready_q || regs_enc_commit_q) committed_q <= regs_enc_prof_q;
+  end
+
+  assign newest = regs_enc_commit_q ? regs_enc_prof_q : committed_q;
+
+  a_adopt_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prof_ready_q && acc_start |=> prof_cur_q == $past(
+      newest
+  ));
+
+  a_adopt_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prof_ready_q && acc_idle |=> prof_cur_q == $past(
+      newest
+  ));
+
+  a_hold_in_message :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prof_ready_q && !acc_start && !acc_idle |=> prof_cur_q == $past(
+      prof_cur_q
   ));
 
   a_one_start_waits :
@@ -241,6 +272,9 @@ bind crs_encoder crs_encoder_chk #(
     .prof_ready_q           (prof_ready_q),
     .prof_cur_q             (prof_cur_q),
     .prof_next              (prof_next),
+    .regs_enc_commit_q      (regs_enc_commit_q),
+    .regs_enc_prof_q        (regs_enc_prof_q),
+    .acc_idle               (acc_idle),
     .acc_start              (acc_start),
     .acc_start_wait_q       (acc_start_wait_q),
     .frame_enc_start_d      (frame_enc_start_d),

@@ -43,6 +43,9 @@ module crs_hdr_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) run || ran_q |-> steps_q <= step_limit)
   else $error("context took %0d steps, limit %0d", steps_q, step_limit);
 
+  assert property (@(posedge clk) disable iff (!rst_n) run && !start && !done_q |-> steps_q < step_limit)
+  else $error("context still running after %0d steps, limit %0d", steps_q, step_limit);
+
   assert property (@(posedge clk) disable iff (!rst_n) run || ran_q |-> depth_q <= info_bits)
   else $error("depth %0d beyond the information bits", depth_q);
 

@@ -20,15 +20,20 @@ module crs_soft_queue_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic                    queue_soft_merge_ack_q,
     input logic                    queue_soft_merge_drop_q,
+    input logic                    queue_hdr_merge_ack_q,
+    input logic                    queue_hdr_merge_drop_q,
     input logic                    out_queue_fetch_valid,
     input logic       [QIDX_W-1:0] out_queue_fetch_entry,
     input logic                    queue_out_fetch_valid_q,
 
     input logic                         alloc,
     input logic       [QUEUE_DEPTH-1:0] live_q,
+    input logic       [QUEUE_DEPTH-1:0] merged_q,
     input crs_kind_e  [QUEUE_DEPTH-1:0] kind_q,
     input logic                         hard_hold_valid_q,
     input logic                         hard_leave,
+    input logic                         hard_go,
+    input logic       [     QIDX_W-1:0] hard_hold_entry_q,
     input logic       [            2:0] hard_fifo_count_q,
     input logic                         merge_hold_valid_q,
     input logic                         merge_leave,
@@ -116,6 +121,13 @@ module crs_soft_queue_chk
   else $error("merge both acknowledged and dropped");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      !(queue_hdr_merge_ack_q && queue_hdr_merge_drop_q))
+  else $error("header merge both acknowledged and dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hard_go |-> !merged_q[hard_hold_entry_q])
+  else $error("hard result written over the merged result of entry %0d", hard_hold_entry_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       soft_queue_merge_valid_q && out_queue_fetch_valid &&
       soft_queue_merge_q.entry == out_queue_fetch_entry |-> ##2 queue_soft_merge_drop_q)
   else $error("merge that met a fetch of its entry was not dropped");
@@ -134,14 +146,19 @@ bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
     .soft_queue_merge_q      (soft_queue_merge_q),
     .queue_soft_merge_ack_q  (queue_soft_merge_ack_q),
     .queue_soft_merge_drop_q (queue_soft_merge_drop_q),
+    .queue_hdr_merge_ack_q   (queue_hdr_merge_ack_q),
+    .queue_hdr_merge_drop_q  (queue_hdr_merge_drop_q),
     .out_queue_fetch_valid   (out_queue_fetch_valid),
     .out_queue_fetch_entry   (out_queue_fetch_entry),
     .queue_out_fetch_valid_q (queue_out_fetch_valid_q),
     .alloc                   (alloc),
     .live_q                  (live_q),
+    .merged_q                (merged_q),
     .kind_q                  (kind_q),
     .hard_hold_valid_q       (hard_hold_valid_q),
     .hard_leave              (hard_leave),
+    .hard_go                 (hard_go),
+    .hard_hold_entry_q       (hard_hold_entry_q),
     .hard_fifo_count_q       (hard_fifo_count_q),
     .merge_hold_valid_q      (merge_hold_valid_q),
     .merge_leave             (merge_leave),
