@@ -25,7 +25,8 @@ module crs_soft_queue_fv
 );
 
   localparam int unsigned Spacing = CW_MIN_CYCLES;
-  localparam int unsigned HardSettle = 8;
+  // every entry is fetched within one delay line of its allocation
+  localparam int unsigned LiveMax = DELAY_CYCLES / CW_MIN_CYCLES + 1;
 
   // Descriptors carry a 4-bit token at both ends and zeros between, so that
   // the solver sees few free bits while a word from the wrong source still differs.
@@ -194,16 +195,17 @@ module crs_soft_queue_fv
   logic            tag_merged_q;
   logic            soft_for_tag_q;
   logic            hdr_for_tag_q;
-  logic      [3:0] tag_hard_age_q;
   crs_desc_t       tag_hard_desc_q;
   crs_desc_t       tag_merge_desc_q;
   crs_desc_t       soft_desc_q;
   crs_desc_t       hdr_desc_q;
   logic            tag_alloc;
   logic            tag_fetch;
+  logic            tag_ack;
 
   assign tag_alloc = alloc && alloc_next_q == tag_entry;
   assign tag_fetch = fetch && fetch_next_q == tag_entry;
+  assign tag_ack   = (soft_ack && soft_for_tag_q) || (hdr_ack && hdr_for_tag_q);
 
   always_ff @(posedge clk) begin
     if (soft_merge_valid) begin
@@ -224,10 +226,8 @@ module crs_soft_queue_fv
       tag_hard_q       <= 1'b0;
       tag_claimed_q    <= 1'b0;
       tag_merged_q     <= 1'b0;
-      tag_hard_age_q   <= 4'(HardSettle);
     end else begin
       tag_fetched_s1_q <= tag_fetched_q;
-      if (tag_hard_age_q != 4'(HardSettle)) tag_hard_age_q <= tag_hard_age_q + 1'b1;
       if (tag_alloc) begin
         tag_live_q    <= 1'b1;
         tag_fetched_q <= 1'b0;
@@ -242,7 +242,6 @@ module crs_soft_queue_fv
       if (hard_valid && hard_entry == tag_entry) begin
         tag_hard_q      <= 1'b1;
         tag_hard_desc_q <= hard_desc;
-        tag_hard_age_q  <= '0;
       end
       if ((soft_claim_valid && soft_claim_entry == tag_entry) ||
           (hdr_claim_valid && hdr_claim_entry == tag_entry)) begin
@@ -261,6 +260,9 @@ module crs_soft_queue_fv
 
   // one merge for each allocation of the tagged entry
   logic tag_merge_sent_q;
+  logic tag_in_flight;
+
+  assign tag_in_flight = (soft_busy_q && soft_for_tag_q) || (hdr_busy_q && hdr_for_tag_q);
 
   always_ff @(posedge clk) begin
     if (init_q) tag_merge_sent_q <= 1'b0;
@@ -272,10 +274,11 @@ module crs_soft_queue_fv
 
   always_comb begin
     if (soft_merge_valid && hdr_merge_valid) assume (soft_merge.entry != hdr_merge.entry);
-    if (tag_merge_sent_q && !tag_alloc) begin
+    if (tag_merge_sent_q || !(tag_live_q || tag_fetched_q)) begin
       assume (!(soft_merge_valid && soft_merge.entry == tag_entry));
       assume (!(hdr_merge_valid && hdr_merge.entry == tag_entry));
     end
+    if (tag_alloc) assume (!tag_in_flight);
   end
 
   // descriptor port, watched at the array, whose read data is left free
@@ -288,7 +291,13 @@ module crs_soft_queue_fv
 
   assign ram_write_tag = dut.ram_en && dut.ram_we && dut.ram_addr == tag_entry;
   assign ram_read_tag  = dut.ram_en && !dut.ram_we && dut.ram_addr == tag_entry;
-  assign tag_expect    = tag_merged_q ? tag_merge_desc_q : tag_hard_desc_q;
+  // a merge written in the fetch cycle is answered in the read cycle
+  always_comb begin
+    if (soft_ack && soft_for_tag_q) tag_expect = soft_desc_q;
+    else if (hdr_ack && hdr_for_tag_q) tag_expect = hdr_desc_q;
+    else if (tag_merged_q) tag_expect = tag_merge_desc_q;
+    else tag_expect = tag_hard_desc_q;
+  end
 
   always_ff @(posedge clk) begin
     rdata_q <= dut.ram_rdata;
@@ -317,7 +326,7 @@ module crs_soft_queue_fv
       if (tag_merged_q && !tag_alloc) assert (!ram_write_tag);
       if (tag_pipe_q[0]) begin
         assert (ram_read_tag);
-        if (tag_merged_q || tag_hard_q) begin
+        if (tag_merged_q || tag_ack || tag_hard_q) begin
           assert (tag_written_q && tag_word_q == DESC_W'(tag_expect));
         end
       end
@@ -328,20 +337,90 @@ module crs_soft_queue_fv
     end
   end
 
+  // Internal state that the tagged entry and the counters imply. These make
+  // the properties above inductive, and break when the state is renamed.
+  logic [QUEUE_DEPTH-1:0] window;
+  logic                   tag_in_fifo;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      window[entry] = in_window(QIDX_W'(entry));
+    end
+  end
+
+
+  always_comb begin
+    tag_in_fifo = 1'b0;
+    for (int unsigned slot = 0; slot < 4; slot++) begin
+      if (2'(slot - dut.hard_fifo_rd_q) < dut.hard_fifo_count_q &&
+          dut.hard_fifo_entry_q[slot] == tag_entry) begin
+        tag_in_fifo = 1'b1;
+        if (rst_n) begin
+          assert (tag_live_q && tag_hard_q && dut.hard_fifo_desc_q[slot] == tag_hard_desc_q);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (used_q <= (QIDX_W + 1)'(LiveMax));
+      if (tag_pipe_q != '0) assert (fetch_next_q == tag_entry + 1'b1);
+      assert (alloc_next_q == fetch_next_q + QIDX_W'(used_q));
+      assert (dut.live_q == window);
+      assert (dut.live_q[tag_entry] == tag_live_q);
+      assert (dut.pending_q[tag_entry] == tag_claimed_q);
+      assert (dut.merged_q[tag_entry] == (tag_merged_q || tag_ack));
+      assert (dut.hard_fifo_count_q <= 3'd3);
+      assert (dut.hard_fifo_wr_q == dut.hard_fifo_rd_q + 2'(dut.hard_fifo_count_q));
+      if (tag_hard_q && !tag_in_fifo && !tag_merged_q && !tag_ack) begin
+        assert (tag_written_q && tag_word_q == DESC_W'(tag_hard_desc_q));
+      end
+      if (tag_merged_q) assert (tag_written_q && tag_word_q == DESC_W'(tag_merge_desc_q));
+      assert (dut.merge_hold_valid_q == (soft_busy_q && !soft_ack && !soft_drop));
+      assert (dut.hdr_hold_valid_q == (hdr_busy_q && !hdr_ack && !hdr_drop));
+      if (dut.merge_hold_valid_q) begin
+        assert ((dut.merge_hold_q.entry == tag_entry) == soft_for_tag_q);
+        assert (dut.merge_hold_q.desc == soft_desc_q);
+      end
+      if (dut.hdr_hold_valid_q) begin
+        assert ((dut.hdr_hold_q.entry == tag_entry) == hdr_for_tag_q);
+        assert (dut.hdr_hold_q.desc == hdr_desc_q);
+      end
+      if (fetch_pipe_q[0]) assert (since_fetch_q == 4'd1);
+      if (fetch_pipe_q[1]) assert (since_fetch_q == 4'd2);
+      if (fetch_pipe_q[2]) assert (since_fetch_q == 4'd3);
+      assert (dut.fetch_valid_s1 == fetch_pipe_q[0]);
+      assert (dut.fetch_valid_s2 == fetch_pipe_q[1]);
+      if (dut.fetch_valid_s1) assert ((dut.fetch_entry_s1 == tag_entry) == tag_pipe_q[0]);
+      if (tag_pipe_q[0] || tag_pipe_q[1] || tag_pipe_q[2]) assert (tag_fetched_q && !tag_live_q);
+      if (tag_pipe_q[1]) assert (dut.fetch_timeout_s2 == (tag_claimed_q && !tag_merged_q));
+      if (tag_live_q) assert (!tag_fetched_q);
+      if (!tag_live_q && !tag_fetched_q) begin
+        assert (!tag_hard_q && !tag_claimed_q && !tag_merged_q && !tag_in_fifo);
+      end
+      if (tag_ack) assert (tag_live_q || tag_fetched_q);
+      if (tag_in_flight || tag_merged_q) assert (tag_merge_sent_q);
+      if (tag_in_flight) assert (!tag_merged_q && (tag_live_q || tag_fetched_q));
+      assert (!(soft_busy_q && soft_for_tag_q && hdr_busy_q && hdr_for_tag_q));
+    end
+  end
+
   // environment
 
   always_comb begin
     if (rst_n) begin
       if (alloc_req) assume (since_alloc_q == 4'(Spacing));
-      if (alloc) assume (used_q < (QIDX_W + 1)'(QUEUE_DEPTH));
+      if (alloc) assume (used_q < (QIDX_W + 1)'(LiveMax));
       if (fetch) assume (used_q != '0 && since_fetch_q == 4'(Spacing));
       if (hard_valid) assume (in_window(hard_entry) && hard_gap_q >= 2'd2);
+      if (hard_valid && hard_entry == tag_entry) assume (!tag_hard_q);
       if (soft_claim_valid) assume (in_window(soft_claim_entry));
       if (hdr_claim_valid) assume (in_window(hdr_claim_entry));
       if (soft_merge_valid) assume (!soft_busy_q);
       if (hdr_merge_valid) assume (!hdr_busy_q);
       if (fetch && fetch_next_q == tag_entry)
-        assume (tag_hard_age_q >= 4'(HardSettle) && !(hard_valid && hard_entry == tag_entry));
+        assume (!tag_in_fifo && !(hard_valid && hard_entry == tag_entry));
     end else begin
       assume (!alloc_req && !hard_valid && !soft_claim_valid && !hdr_claim_valid);
       assume (!soft_merge_valid && !hdr_merge_valid && !fetch);

@@ -8,8 +8,6 @@ smtbmc yices
 [script]
 read_slang --top crs_encoder_fv crs_pkg.sv crs_gf_pkg.sv crs_gf_mul.sv crs_gf_inv.sv crs_syndrome.sv crs_ram_sp.sv crs_enc_frame.sv crs_enc_solve.sv crs_enc_insert.sv crs_encoder.sv crs_encoder_fv.sv
 prep -top crs_encoder_fv
-cutpoint crs_encoder/u_syndrome crs_encoder/u_solve crs_encoder/u_insert crs_encoder/u_frame
-opt_clean
 
 [files]
 ../rtl/pkg/crs_pkg.sv

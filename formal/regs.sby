@@ -8,8 +8,6 @@ smtbmc yices
 [script]
 read_slang --top crs_regs_fv crs_pkg.sv crs_hbank.sv crs_regs.sv crs_regs_fv.sv
 prep -top crs_regs_fv
-cutpoint crs_regs/t:crs_hbank
-opt_clean
 
 [files]
 ../rtl/pkg/crs_pkg.sv

@@ -54,20 +54,23 @@ profiles are switched under traffic through APB4.
 
 The interface and registers are specified in `doc/interface.rst`. The other
 documents are the architecture, the encoder, the Chase engine, the header
-decoder, the implementation results and the design review.
+decoder, the verification, the implementation results and the design review.
+Formal harnesses and their SymbiYosys tasks are kept in `formal/`.
 
 ## Running
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
-`make lint`, `make elab`, `make test` and `make mutants`. The EDA tools
-(Verilator 5.052, slang, Yosys with slang, Verible) are expected on PATH.
+`make lint`, `make elab`, `make test`, `make formal` and `make mutants`. The
+EDA tools (Verilator 5.052, slang, Yosys with slang, SymbiYosys with Yices,
+Bitwuzla and ABC, Verible) are expected on PATH.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes, `JOBS` at a time, failing on any failed or undecided proof not listed in `formal/known_failures` |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
 | `make synth` | synthesis and timing of each unit on ASAP7 (outside CI, needs `FLOW_HOME`) |
@@ -82,7 +85,8 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
-| mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
+| mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes, `JOBS` at a time, failing on any failed or undecided proof not listed in `formal/known_failures` |
+| `make mutants` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
@@ -96,8 +100,12 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   memory check on two waiting queues held in `crs_ram_tp`, which has no macro
   view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
   No layout (`make pnr`) and no gate-level check have been run.
-- Coverage (`make coverage`) and formal (`make formal`) targets are not built
-  yet, although every unit now runs at the top level.
+- The coverage target (`make coverage`) is not built yet, although every unit
+  now runs at the top level.
+- The receive front end's profile proof is bounded to 24 cycles from reset, and
+  the header search and encoder proofs cut the branch decisions and the
+  datapath, so they cover the counting and handoff logic only. The proofs are
+  listed in the verification document, section Formal proofs.
 - Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
   reset in the middle of soft work in the Chase bench, and the re-syndrome
   check (M28) cannot fail behind a correct winner search, so it needs an
