@@ -17,16 +17,19 @@ Each proof is a SymbiYosys task in ``formal/``. A harness module
 in the first cycle, leaves every other input free under the assumptions listed
 below and checks immediate assertions. Instead of a scoreboard, a harness
 follows one tagged item chosen by the solver (a queue entry, a row) or keeps a
-small shadow of the newest committed profile. Wide inputs that do not affect
-a property are left free, and large unrelated blocks are replaced by cut points
-(their outputs become free inputs), which can only add behaviour.
+small shadow of the newest committed profile. Two proofs replace nets by cut
+points, so that their drivers become free inputs, which can only add
+behaviour. The cut nets are the branch decisions of the header contexts and
+the read data of the queue's descriptor array.
 
-A proof in ``prove`` mode is unbounded (k-induction or PDR). A proof in ``bmc``
+A proof in ``prove`` mode is unbounded (k-induction). A proof in ``bmc``
 mode holds for every trace of at most the stated number of cycles from reset.
 ``make formal`` runs the proofs ``JOBS`` at a time, prints one line per proof
-and fails on any result other than a pass. A proof listed in
-``formal/known_failures`` may fail without failing the target, because it
-records a known design bug, and it is still printed.
+and fails on any result other than a pass, including an undecided induction
+and a time-out (15 minutes a proof). A proof listed in
+``formal/known_failures`` records a known design bug. It may fail without
+failing the target and its result is still printed, while a listed proof that
+passes fails the target, so the list stays current. The list is empty.
 
 .. list-table::
    :header-rows: 1
@@ -45,7 +48,7 @@ records a known design bug, and it is still printed.
      - ``LATENCY`` = 6, ``GF_M`` = 2, ``BEAT_SYMS`` = 1
      - prove, k = 10
      - pass
-     - @DB@
+     - 2 s
    * - Each fetch returns exactly one result ``FETCH_LATENCY`` cycles later;
        the probe reports the tagged entry live exactly from its allocation to
        its fetch; the fetch reads the tagged entry, whose last write is the
@@ -55,9 +58,9 @@ records a known design bug, and it is still printed.
        flag is set exactly when the entry was claimed and not merged
      - ``crs_soft_queue``
      - 256 entries (fixed), 4-bit descriptor tokens
-     - @SQMODE@
-     - @SQRES@
-     - @SQ@
+     - prove, k = 2
+     - pass
+     - 74 s
    * - A running context has taken fewer steps than its step limit, so it stops
        within the limit; it never makes more extensions than its own limit and
        requests one only below it
@@ -65,7 +68,7 @@ records a known design bug, and it is still printed.
      - full datapath
      - prove, k = 4
      - pass
-     - @HC@
+     - 14 s
    * - The global count never exceeds 4,096 and grows by exactly the number of
        extensions the 16 contexts make in the cycle, so the extensions of one
        search never exceed 4,096; every context stays within its own limit
@@ -73,7 +76,7 @@ records a known design bug, and it is still printed.
      - 16 contexts, branch decisions cut
      - prove, k = 2
      - pass
-     - @HS@
+     - 211 s
    * - A commit pulse follows exactly every accepted APB write to COMMIT with
        the direction's bit set, plus one after reset; a profile output changes
        only together with its pulse
@@ -81,7 +84,7 @@ records a known design bug, and it is still printed.
      - small build
      - prove, k = 3
      - pass
-     - @RG@
+     - 8 s
    * - Every codeword start carries the newest profile committed before it,
        so a later commit replaces an unadopted one; every codeword end carries
        the profile of its start; a change of the reported current tag is the
@@ -90,7 +93,7 @@ records a known design bug, and it is still printed.
      - ``GF_M`` = 2, ``BEAT_SYMS`` = 2, ``N_MAX`` = 31
      - bmc, 24 cycles
      - pass
-     - @RF@
+     - 265 s
    * - A message adopts the newest committed profile at the transfer of its
        first symbol, an idle encoder adopts it at once, and the profile does
        not change inside a message; the pending register always holds the
@@ -99,11 +102,12 @@ records a known design bug, and it is still printed.
      - small build
      - prove, k = 4
      - pass
-     - @EN@
+     - 15 s
 
-Run times are wall-clock seconds of one ``make formal`` run with
-``JOBS=2`` on a shared eight-core machine, including elaboration, which takes
-most of the time for ``crs_hdr_search``.
+Run times are wall-clock times of one ``make formal`` run with ``JOBS=2`` on
+the shared eight-core machine at a load average near 40, including
+elaboration, which takes most of the time for ``crs_hdr_search``. The whole
+run took 5 minutes of wall-clock time and 2 minutes 46 seconds of CPU time.
 
 Environment assumptions
 ~~~~~~~~~~~~~~~~~~~~~~~

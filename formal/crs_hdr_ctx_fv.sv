@@ -83,14 +83,6 @@ module crs_hdr_ctx_fv
     if (init_q) assume (!start);
   end
 
-  // steps taken while running
-  logic running_q;
-
-  always_ff @(posedge clk) begin
-    if (init_q) running_q <= 1'b0;
-    else running_q <= run && !done;
-  end
-
   // a start cycle still shows the counts of the search before
   always_comb begin
     if (rst_n && !start) begin

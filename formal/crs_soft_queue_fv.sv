@@ -91,9 +91,16 @@ module crs_soft_queue_fv
   end
 
   // an entry is live from its allocation to its fetch
-  function automatic logic in_window(input logic [QIDX_W-1:0] entry);
-    return QIDX_W'(entry - fetch_next_q) < used_q;
-  endfunction
+  logic [QUEUE_DEPTH-1:0] window_q;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      window_q <= '0;
+    end else begin
+      if (fetch) window_q[fetch_next_q] <= 1'b0;
+      if (alloc) window_q[alloc_next_q] <= 1'b1;
+    end
+  end
 
   // codeword spacing
   logic [3:0] since_alloc_q;
@@ -187,21 +194,21 @@ module crs_soft_queue_fv
   end
 
   // tagged entry
-  logic            tag_live_q;
-  logic            tag_fetched_q;
-  logic            tag_fetched_s1_q;
-  logic            tag_hard_q;
-  logic            tag_claimed_q;
-  logic            tag_merged_q;
-  logic            soft_for_tag_q;
-  logic            hdr_for_tag_q;
-  crs_desc_t       tag_hard_desc_q;
-  crs_desc_t       tag_merge_desc_q;
-  crs_desc_t       soft_desc_q;
-  crs_desc_t       hdr_desc_q;
-  logic            tag_alloc;
-  logic            tag_fetch;
-  logic            tag_ack;
+  logic      tag_live_q;
+  logic      tag_fetched_q;
+  logic      tag_fetched_s1_q;
+  logic      tag_hard_q;
+  logic      tag_claimed_q;
+  logic      tag_merged_q;
+  logic      soft_for_tag_q;
+  logic      hdr_for_tag_q;
+  crs_desc_t tag_hard_desc_q;
+  crs_desc_t tag_merge_desc_q;
+  crs_desc_t soft_desc_q;
+  crs_desc_t hdr_desc_q;
+  logic      tag_alloc;
+  logic      tag_fetch;
+  logic      tag_ack;
 
   assign tag_alloc = alloc && alloc_next_q == tag_entry;
   assign tag_fetch = fetch && fetch_next_q == tag_entry;
@@ -339,15 +346,7 @@ module crs_soft_queue_fv
 
   // Internal state that the tagged entry and the counters imply. These make
   // the properties above inductive, and break when the state is renamed.
-  logic [QUEUE_DEPTH-1:0] window;
-  logic                   tag_in_fifo;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      window[entry] = in_window(QIDX_W'(entry));
-    end
-  end
-
+  logic tag_in_fifo;
 
   always_comb begin
     tag_in_fifo = 1'b0;
@@ -367,7 +366,8 @@ module crs_soft_queue_fv
       assert (used_q <= (QIDX_W + 1)'(LiveMax));
       if (tag_pipe_q != '0) assert (fetch_next_q == tag_entry + 1'b1);
       assert (alloc_next_q == fetch_next_q + QIDX_W'(used_q));
-      assert (dut.live_q == window);
+      assert (dut.live_q == window_q);
+      assert (window_q[tag_entry] == tag_live_q);
       assert (dut.live_q[tag_entry] == tag_live_q);
       assert (dut.pending_q[tag_entry] == tag_claimed_q);
       assert (dut.merged_q[tag_entry] == (tag_merged_q || tag_ack));
@@ -407,16 +407,15 @@ module crs_soft_queue_fv
   end
 
   // environment
-
   always_comb begin
     if (rst_n) begin
       if (alloc_req) assume (since_alloc_q == 4'(Spacing));
-      if (alloc) assume (used_q < (QIDX_W + 1)'(LiveMax));
+      if (alloc) assume (used_q < (QIDX_W + 1)'(LiveMax) && !window_q[alloc_next_q]);
       if (fetch) assume (used_q != '0 && since_fetch_q == 4'(Spacing));
-      if (hard_valid) assume (in_window(hard_entry) && hard_gap_q >= 2'd2);
+      if (hard_valid) assume (window_q[hard_entry] && hard_gap_q >= 2'd2);
       if (hard_valid && hard_entry == tag_entry) assume (!tag_hard_q);
-      if (soft_claim_valid) assume (in_window(soft_claim_entry));
-      if (hdr_claim_valid) assume (in_window(hdr_claim_entry));
+      if (soft_claim_valid) assume (window_q[soft_claim_entry]);
+      if (hdr_claim_valid) assume (window_q[hdr_claim_entry]);
       if (soft_merge_valid) assume (!soft_busy_q);
       if (hdr_merge_valid) assume (!hdr_busy_q);
       if (fetch && fetch_next_q == tag_entry)

@@ -62,8 +62,8 @@ Formal harnesses and their SymbiYosys tasks are kept in `formal/`.
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 `make lint`, `make elab`, `make test`, `make formal` and `make mutants`. The
-EDA tools (Verilator 5.052, slang, Yosys with slang, SymbiYosys with Yices,
-Bitwuzla and ABC, Verible) are expected on PATH.
+EDA tools (Verilator 5.052, slang, Yosys with slang, SymbiYosys with Yices
+and Bitwuzla, Verible) are expected on PATH.
 
 | target | what it does |
 |---|---|
@@ -85,8 +85,8 @@ Bitwuzla and ABC, Verible) are expected on PATH.
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
-| mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes, `JOBS` at a time, failing on any failed or undecided proof not listed in `formal/known_failures` |
-| `make mutants` |
+| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, six unbounded and one bounded at 24 cycles, 5 minutes with two jobs | `make formal` |
+| mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
@@ -103,9 +103,14 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
 - The coverage target (`make coverage`) is not built yet, although every unit
   now runs at the top level.
 - The receive front end's profile proof is bounded to 24 cycles from reset, and
-  the header search and encoder proofs cut the branch decisions and the
-  datapath, so they cover the counting and handoff logic only. The proofs are
-  listed in the verification document, section Formal proofs.
+  the header search proof cuts the contexts' branch decisions, so it covers the
+  extension count for any decisions only. The proofs are listed in the
+  verification document, section Formal proofs.
+- The soft-queue and encoder proofs read internal registers of their units
+  (live, pending and merged bits, the hard-result FIFO, the merge holding
+  registers, the fetch pipeline, the current and pending profile), so a change
+  to those registers needs the matching change in `formal/crs_soft_queue_fv.sv`
+  or `formal/crs_encoder_fv.sv`.
 - Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
   reset in the middle of soft work in the Chase bench, and the re-syndrome
   check (M28) cannot fail behind a correct winner search, so it needs an
