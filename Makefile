@@ -11,7 +11,10 @@ TOP := crs_rsfec_top
 LARGE_PARAMS := GF_M=10 BEAT_SYMS=48 N_MAX=1023 ETA_MAX=5 GF_POLY=1033 FCR=1 RESET_N=544 RESET_K=514
 SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=223
 
-.PHONY: all lint lint-large lint-small test elab elab-large elab-small header-target mutants synth venv clean
+LINT_STEPS := $(foreach tool,verilator slang,$(foreach build,large small,lint-$(tool)-$(build)))
+
+.PHONY: all lint lint-large lint-small $(LINT_STEPS) test coverage elab elab-large elab-small \
+  header-target mutants synth venv clean
 
 all: lint elab test
 
@@ -19,15 +22,21 @@ venv:
 	python3 -m venv build/venv
 	build/venv/bin/pip install --quiet --disable-pip-version-check -r dv/requirements.txt
 
-lint: lint-large lint-small
+lint:
+	$(MAKE) --no-print-directory -j $(JOBS) $(LINT_STEPS)
 
-lint-large lint-small: lint-%:
+lint-large lint-small: lint-%: lint-verilator-% lint-slang-%
+
+$(filter lint-verilator-%,$(LINT_STEPS)): lint-verilator-%:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_F) \
 	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS))
+
+$(filter lint-slang-%,$(LINT_STEPS)): lint-slang-%:
 	slang --quiet --top $(TOP) -f $(RTL_F) \
 	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS))
 
-elab: elab-large elab-small
+elab:
+	$(MAKE) --no-print-directory -j $(JOBS) elab-large elab-small
 
 elab-large elab-small: elab-%:
 	mkdir -p build/elab
@@ -38,7 +47,11 @@ elab-large elab-small: elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 test:
-	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile dv
+	rm -rf build/coverage
+	$(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 dv
+
+coverage:
+	$(PYTHON) dv/coverage/report.py
 
 synth:
 	$(MAKE) -C syn synth

@@ -1,6 +1,8 @@
 """Build and run cocotb benches on Verilator."""
 
+import fcntl
 import os
+import re
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -11,6 +13,8 @@ ROOT = Path(__file__).resolve().parents[2]
 # a mutant run points these at its own copy of the sources and its own build tree
 RTL_ROOT = Path(os.environ.get("CRS_RTL_ROOT", ROOT))
 BUILD = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build" / "sim"))
+COVERAGE = os.environ.get("CRS_COVERAGE", "1") != "0"
+COVERAGE_DATA = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build")) / "coverage" / "data"
 
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
@@ -35,9 +39,8 @@ def filelist(name):
     return paths
 
 
-def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, testcase=None,
-        seed=1, extra_env=None, build_args=None):
-    """Build (when stale) and run one cocotb module, failing on any failed test."""
+def build(toplevel, sources, build_name, parameters=None, build_args=None):
+    """Build a bench when stale, one process at a time per build folder."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
     if "CRS_BUILD_ROOT" in os.environ and Path(build_name).is_absolute():
@@ -55,14 +58,45 @@ def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, t
         "--x-initial", "unique",
         "-O2",
     ] + list(build_args or [])
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=args,
-        build_dir=str(build_dir),
-        timescale=("1ns", "1ps"),
-    )
+    if COVERAGE:
+        args += ["--coverage-line", "--coverage-user"]
+
+    # benches that share a build wait for the one building it
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            runner.build(
+                sources=[str(s) for s in sources],
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                build_args=args,
+                build_dir=str(build_dir),
+                timescale=("1ns", "1ps"),
+            )
+        except RuntimeError as error:
+            # the mutant run tells a build failure from a failed test by this text
+            raise RuntimeError(f"bench build failed: {build_dir.name}") from error
+    return runner, build_dir
+
+
+def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, testcase=None,
+        seed=1, extra_env=None, build_args=None):
+    """Build (when stale) and run one cocotb module, failing on any failed test."""
+    runner, build_dir = build(toplevel, sources, build_name, parameters, build_args)
+
+    # each run has its own folder, so runs of one build can go in parallel
+    name = re.sub(r"[^\w.-]+", "_", f"{test_module}-{testcase or 'all'}-{seed}")
+    run_dir = build_dir / "runs" / name
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+        try:
+            label = str(build_dir.resolve().relative_to(COVERAGE_DATA.parents[1]))
+        except ValueError:
+            label = build_dir.name
+        label = re.sub(r"[^\w.-]+", "_", label)
+        plusargs.append(f"+verilator+coverage+file+{COVERAGE_DATA / f'{label}-{name}.dat'}")
     env = {
         "PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir), os.environ.get("PYTHONPATH", "")]),
     }
@@ -72,9 +106,9 @@ def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, t
         test_module=test_module,
         testcase=testcase,
         build_dir=str(build_dir),
-        test_dir=str(build_dir),
+        test_dir=str(run_dir),
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=env,
     )
     total, failed = get_results(Path(results_xml))

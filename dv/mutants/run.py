@@ -46,14 +46,6 @@ def apply(row, tree):
     return True
 
 
-def build_ok(tree):
-    result = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         "--top-module", "crs_rsfec_top", "-f", "rtl/crs_rsfec.f"],
-        cwd=tree, capture_output=True, text=True)
-    return result.returncode == 0
-
-
 def table(path):
     entries = {}
     if path.exists():
@@ -75,19 +67,21 @@ def judge(row, waived, proved, known):
     shutil.copytree(ROOT / "rtl", tree / "rtl")
     if not apply(row, tree):
         return ident, "line gone"
-    if not build_ok(tree):
-        return ident, "does not build"
-    env = dict(os.environ, CRS_RTL_ROOT=str(tree), CRS_BUILD_ROOT=str(tree / "sim"))
+    env = dict(os.environ, CRS_RTL_ROOT=str(tree), CRS_BUILD_ROOT=str(tree / "sim"),
+               CRS_COVERAGE="0")
     test = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
                            row["test"]], cwd=ROOT, env=env, capture_output=True, text=True)
-    (tree / "test.log").write_text(test.stdout + test.stderr)
+    log = test.stdout + test.stderr
+    (tree / "test.log").write_text(log)
+    if "bench build failed" in log:
+        return ident, "does not build"
     if test.returncode == 0:
         if ident in waived:
             return ident, "survived, waived: " + waived[ident]
         if ident in known:
             return ident, "survived, known issue: " + known[ident]
         return ident, "survived"
-    if "error: not found" in test.stdout + test.stderr or test.returncode in (4, 5):
+    if "error: not found" in log or test.returncode in (4, 5):
         return ident, "test did not run"
     return ident, "killed"
 

@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
 
@@ -29,6 +31,11 @@ def sources():
 def run(build, module, testcase, seed=1):
     runner.run("crs_rsfec_top", module, HERE, sources(), f"top_{build}", parameters=BUILDS[build],
                testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build})
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_build(build):
+    runner.build("crs_rsfec_top", sources(), f"top_{build}", parameters=BUILDS[build])
 
 
 def test_large_line_rate():

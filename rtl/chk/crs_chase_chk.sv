@@ -1,6 +1,10 @@
 module crs_chase_chk
   import crs_pkg::*;
-(
+#(
+    parameter  int unsigned ETA_MAX = 5,
+    // candidate of crs_chase_lanes: ok, an 8-bit score, the pattern
+    localparam int unsigned CandW   = 1 + 8 + ETA_MAX
+) (
     input logic clk,
     // disable iff samples the asynchronous reset by design
     /* verilator lint_off SYNCASYNCNET */
@@ -51,7 +55,19 @@ module crs_chase_chk
     input logic       result_push,
     input logic [1:0] forney_markers_q,
     input logic       winner_solved,
-    input logic       winner_solving
+    input logic       winner_solving,
+
+    // candidate tree
+    input logic                        lane_valid_first,
+    input logic                        tree_valid_s1,
+    input logic                        tree_valid_s2,
+    input logic                        tree_valid_s3,
+    input logic                        tree_first_s3,
+    input logic [      7:0][CandW-1:0] lane_cand,
+    input logic [      3:0][CandW-1:0] pair_s1,
+    input logic [      1:0][CandW-1:0] quad_s2,
+    input logic [CandW-1:0]            group_s3,
+    input logic [CandW-1:0]            best_q
 );
 
   localparam int unsigned Ctxs = 4;
@@ -179,9 +195,39 @@ module crs_chase_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       winner_solved |-> winner_solving && (forney_markers_q == '0));
 
+  // cover points
+  function automatic logic tie(input logic [CandW-1:0] first, input logic [CandW-1:0] second);
+    return first[CandW-1] && second[CandW-1] && (first[CandW-2-:8] == second[CandW-2-:8]);
+  endfunction
+
+  logic score_tie;
+  logic ctxs_full_q;
+
+  always_comb begin
+    score_tie = tree_valid_s3 && !tree_first_s3 && tie(best_q, group_s3);
+    score_tie |= tree_valid_s2 && tie(quad_s2[0], quad_s2[1]);
+    score_tie |= tree_valid_s1 && (tie(pair_s1[0], pair_s1[1]) || tie(pair_s1[2], pair_s1[3]));
+    for (int unsigned pair = 0; pair < 4; pair++) begin
+      score_tie |= lane_valid_first && tie(lane_cand[2*pair], lane_cand[2*pair+1]);
+    end
+  end
+
+  // sampled without reset so that it still shows the contexts of the cycle before rst_n fell
+  always_ff @(posedge clk) begin
+    ctxs_full_q <= (int'(busy) == Ctxs);
+  end
+
+  cp_equal_scores :
+  cover property (@(posedge clk) disable iff (!rst_n) score_tie);
+
+  cp_reset_full_queue :
+  cover property (@(posedge clk) !rst_n && ctxs_full_q);
+
 endmodule
 
-bind crs_chase crs_chase_chk u_crs_chase_chk (
+bind crs_chase crs_chase_chk #(
+    .ETA_MAX(ETA_MAX)
+) u_crs_chase_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .chase_queue_claim_valid_q(chase_queue_claim_valid_q),
@@ -220,5 +266,15 @@ bind crs_chase crs_chase_chk u_crs_chase_chk (
     .result_push              (u_win.value_marker),
     .forney_markers_q         (u_win.forney_markers_q),
     .winner_solved            (u_win.solved),
-    .winner_solving           (u_win.state_q == 2'd1)
+    .winner_solving           (u_win.state_q == 2'd1),
+    .lane_valid_first         (u_lanes.lane_valid[0]),
+    .tree_valid_s1            (u_lanes.tree_valid_s1),
+    .tree_valid_s2            (u_lanes.tree_valid_s2),
+    .tree_valid_s3            (u_lanes.tree_valid_s3),
+    .tree_first_s3            (u_lanes.tree_tag_s3.first),
+    .lane_cand                (u_lanes.lane_cand),
+    .pair_s1                  (u_lanes.pair_s1),
+    .quad_s2                  (u_lanes.quad_s2),
+    .group_s3                 (u_lanes.group_s3),
+    .best_q                   (u_lanes.best_q)
 );

@@ -82,6 +82,10 @@ module crs_hdr_dec_chk
       rank_done || load_done || search_end || result_done |-> busy_q)
   else $error("decoder stage finished without a header in flight");
 
+  // cover points
+  cp_hdr_global_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) granted == HDR_GRANT_W'(HDR_EXT_LIMIT));
+
 endmodule
 
 bind crs_hdr_dec crs_hdr_dec_chk #(

@@ -165,6 +165,16 @@ module crs_regs_chk
         cnt_q[cnt] < cnt_prev[cnt] |-> cnt_clear_prev[cnt]);
   end
 
+  // cover points
+  logic [CNT_NUM-1:0] cnt_full;
+
+  for (genvar cnt = 0; cnt < CNT_NUM; cnt++) begin : g_cnt_full
+    assign cnt_full[cnt] = &cnt_q[cnt];
+  end
+
+  cp_counter_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) |cnt_full);
+
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
 

@@ -13,7 +13,9 @@ module crs_rx_front_chk
     input logic       [RX_IN_USER_W-1:0] s_axis_rx_tuser,
     input crs_marks_t                    front_rx_marks_q,
     input logic                          start_s2,
-    input logic                          rej_s2
+    input logic                          rej_s2,
+    input logic                          regs_front_commit_q,
+    input logic                          pend_valid_s1
 );
 
   localparam int unsigned ReadyWaitMax = 4;
@@ -175,19 +177,33 @@ module crs_rx_front_chk
   assert property (@(posedge clk) disable iff (!chk_live)
       entry_alloc |-> (marks.eop_entry == entry_chk));
 
+  // cover points
+  cp_split_switch :
+  cover property (@(posedge clk) disable iff (!chk_live)
+      old_ends && marks.sop && (marks.eop_prof != marks.sop_prof));
+
+  cp_commit_at_start :
+  cover property (@(posedge clk) disable iff (!chk_live)
+      regs_front_commit_q && rx_accept && s_axis_rx_tuser[0]);
+
+  cp_commit_back_to_back :
+  cover property (@(posedge clk) disable iff (!chk_live) regs_front_commit_q && pend_valid_s1);
+
 endmodule
 
 bind crs_rx_front crs_rx_front_chk #(
     .GF_M     (GF_M),
     .BEAT_SYMS(BEAT_SYMS)
 ) u_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_axis_rx_tvalid(s_axis_rx_tvalid),
-    .s_axis_rx_tready(s_axis_rx_tready),
-    .s_axis_rx_tdata (s_axis_rx_tdata),
-    .s_axis_rx_tuser (s_axis_rx_tuser),
-    .front_rx_marks_q(front_rx_marks_q),
-    .start_s2        (start_s2),
-    .rej_s2          (rej_s2)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axis_rx_tvalid   (s_axis_rx_tvalid),
+    .s_axis_rx_tready   (s_axis_rx_tready),
+    .s_axis_rx_tdata    (s_axis_rx_tdata),
+    .s_axis_rx_tuser    (s_axis_rx_tuser),
+    .front_rx_marks_q   (front_rx_marks_q),
+    .start_s2           (start_s2),
+    .rej_s2             (rej_s2),
+    .regs_front_commit_q(regs_front_commit_q),
+    .pend_valid_s1      (pend_valid_s1)
 );

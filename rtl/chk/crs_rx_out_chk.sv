@@ -64,6 +64,13 @@ module crs_rx_out_chk
       user.overrun |-> user.corr_cnt == '0 && !user.uncorr && !user.rescued && !user.timeout)
   else $error("overrun codeword carries a decode status");
 
+  // cover points
+  cp_abort_nodata :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_rx_tvalid && user.nodata && user.abort);
+
+  cp_soft_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_rx_tvalid && user.eop && user.timeout);
+
 endmodule
 
 bind crs_rx_out crs_rx_out_chk #(

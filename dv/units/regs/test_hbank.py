@@ -14,9 +14,9 @@ from common.runner import ROOT, rtl, run  # noqa: E402
 import regs_model as rm  # noqa: E402
 
 if "CRS_BUILD_ROOT" in os.environ:
-    BUILD_DIR = Path(os.environ["CRS_BUILD_ROOT"]) / "hbank"
+    BUILD_DIR = Path(os.environ["CRS_BUILD_ROOT"]) / "regs"
 else:
-    BUILD_DIR = ROOT / "build" / "hdr" / "hbank"
+    BUILD_DIR = ROOT / "build" / "regs"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

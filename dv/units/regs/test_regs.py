@@ -28,8 +28,10 @@ def test_regs(build):
     prof = rm.RESET_PROFILES[build]
     params = dict(rm.BUILDS[build])
     params["RESET_PROFILE"] = f"39'h{prof.packed():x}"
+    # the same sources as the H-bank bench, which shares this build
     sources = [rtl("rtl/pkg/crs_pkg.sv"), rtl("rtl/regs/crs_hbank.sv"),
-               rtl("rtl/regs/crs_regs.sv"), rtl("rtl/chk/crs_regs_chk.sv")]
+               rtl("rtl/regs/crs_regs.sv"), rtl("rtl/chk/crs_regs_chk.sv"),
+               rtl("rtl/chk/crs_hbank_chk.sv")]
     run("crs_regs", "regs_tb", HERE, sources, str(BUILD_DIR / build), parameters=params,
         extra_env={"CRS_REGS_BUILD": build})
 
