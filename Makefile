@@ -51,7 +51,7 @@ test:
 	$(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 dv
 
 coverage:
-	$(PYTHON) dv/coverage/report.py
+	$(PYTHON) dv/coverage_report/report.py
 
 synth:
 	$(MAKE) -C syn synth

@@ -60,14 +60,26 @@ decoder, the implementation results and the design review.
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
-`make lint`, `make elab`, `make test` and `make mutants`. The EDA tools
-(Verilator 5.052, slang, Yosys with slang, Verible) are expected on PATH.
+`make lint`, `make elab`, `make test`, `make coverage` and `make mutants`. The
+EDA tools (Verilator 5.052, slang, Yosys with slang, Verible) are expected on
+PATH. `JOBS` sets the number of parallel jobs of every target and defaults to
+the number of cores.
+
+Each bench is built once per parameter set and shared by all tests that use it.
+The two top-level builds (large and small) are made first, while the unit
+benches run, and the top-level cases are then handed to the workers one at a
+time. Every bench is built with Verilator line and user coverage, and every run
+leaves its own data file, so `make coverage` only merges and reports the data of
+the last `make test`. Exclusions from the line and branch figures are listed with
+a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goal in
+`dv/coverage_report/misses.tsv`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on |
+| `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on and coverage collected |
+| `make coverage` | merges the coverage of the last `make test` and reports lines and branches per unit of the shipped RTL and the hits of every cover point of the bound checkers; fails on an unhit cover point and on a unit under 90% of lines or branches that is not a listed miss |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
 | `make synth` | synthesis and timing of each unit on ASAP7 (outside CI, needs `FLOW_HOME`) |
