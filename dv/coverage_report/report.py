@@ -100,18 +100,19 @@ def main():
     lines, branches = line_data(info)
     errors = []
 
-    # exclusions
+    # exclusions, a line or a range of lines each
     excluded = defaultdict(set)
-    for row in read_table(EXCLUSIONS, ["file", "line", "reason"]):
-        number = int(row["line"])
-        if number not in lines[row["file"]] and number not in branches[row["file"]]:
-            errors.append(f"exclusion {row['file']}:{number} names no instrumented line")
-            continue
-        line_hit = lines[row["file"]].get(number, 1) > 0
-        branch_hit = all(branches[row["file"]].get(number, {}).values())
-        if line_hit and branch_hit:
-            errors.append(f"exclusion {row['file']}:{number} is covered, remove it")
-        excluded[row["file"]].add(number)
+    for row in read_table(EXCLUSIONS, ["file", "lines", "reason"]):
+        path = row["file"]
+        first, _, last = row["lines"].partition("-")
+        numbers = set(range(int(first), int(last or first) + 1))
+        found = numbers & (set(lines[path]) | set(branches[path]))
+        if not found:
+            errors.append(f"exclusion {path}:{row['lines']} names no instrumented line")
+        elif all(lines[path].get(n, 1) and all(branches[path].get(n, {}).values())
+                 for n in found):
+            errors.append(f"exclusion {path}:{row['lines']} is covered, remove it")
+        excluded[path] |= numbers
 
     # per unit figures
     misses = {row["unit"]: row["reason"] for row in read_table(MISSES, ["unit", "reason"])}
