@@ -95,6 +95,8 @@ a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goa
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | not yet measured over a complete run | `make coverage` |
+| cover points of the bound checkers | each hit at least once | not yet measured over a complete run | `make coverage` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
@@ -108,8 +110,11 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   memory check on two waiting queues held in `crs_ram_tp`, which has no macro
   view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
   No layout (`make pnr`) and no gate-level check have been run.
-- Coverage (`make coverage`) and formal (`make formal`) targets are not built
-  yet, although every unit now runs at the top level.
+- The formal target (`make formal`) is not built yet.
+- `make coverage` has not yet been run after a complete `make test`, so the
+  coverage figures are open. On partial data (the solver, multiplier and Chase
+  benches) `cp_reset_full_queue` is not hit by the unit benches and is expected
+  from the top-level Chase test `reset_queue`.
 - Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
   reset in the middle of soft work in the Chase bench, and the re-syndrome
   check (M28) cannot fail behind a correct winner search, so it needs an
@@ -123,7 +128,7 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   the top level.
 - Counter saturation is tested only in the register-block bench, by preloading
   a counter.
-- `bash .ci/run` takes about three quarters of an hour on eight cores, well
-  over the ten-minute aim: the top-level tests build the design six times and
-  run their cases one after another within each file, and every mutant builds
-  its own bench.
+- `bash .ci/run` took about three quarters of an hour on eight cores before the
+  top-level builds were shared, and has not been timed as a whole since. The
+  two top-level builds remain the longest single steps of `make test`, and
+  every mutant still builds its own bench.
