@@ -128,8 +128,9 @@ def main():
         totals = [a + b for a, b in zip(totals, figures)]
         line_pct = 100.0 * figures[0] / figures[1] if figures[1] else 100.0
         branch_pct = 100.0 * figures[2] / figures[3] if figures[3] else 100.0
-        report.append(f"{unit:<20} {figures[0]:>5}/{figures[1]:<5} {line_pct:>6.1f} "
-                      f"{figures[2]:>5}/{figures[3]:<5} {branch_pct:>6.1f}")
+        shown = [f"{line_pct:.1f}" if figures[1] else "n/a", f"{branch_pct:.1f}"]
+        report.append(f"{unit:<20} {figures[0]:>5}/{figures[1]:<5} {shown[0]:>6} "
+                      f"{figures[2]:>5}/{figures[3]:<5} {shown[1]:>6}")
         low = line_pct < GOAL or branch_pct < GOAL or not figures[1]
         if not figures[1] and unit not in misses:
             errors.append(f"{unit}: no line coverage data")

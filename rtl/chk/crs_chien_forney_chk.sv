@@ -52,7 +52,9 @@ module crs_chien_forney_chk
     input logic [  Picks-1:0][TagBits-1:0] land_tag,
     input logic                            emit,
     input logic [TagBits-1:0]              emit_tag,
-    input logic                            emit_roots_short
+    input logic                            emit_prefail,
+    input logic [      T_W:0]              emit_roots,
+    input logic [    T_W-1:0]              emit_deg
 );
 
   localparam int unsigned ResultDepth = HARD_LATENCY / CW_MIN_CYCLES + 2;
@@ -198,44 +200,46 @@ module crs_chien_forney_chk
 
   // a locator of degree t or less that has fewer roots than its degree below n
   cp_root_past_n :
-  cover property (@(posedge clk) disable iff (!rst_n) emit_roots_short);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      emit && !emit_prefail && (emit_roots < {1'b0, emit_deg}));
 
 endmodule
 
 bind crs_chien_forney crs_chien_forney_chk #(
     .BEAT_SYMS(BEAT_SYMS)
 ) u_crs_chien_forney_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .bm_chien_valid_q(bm_chien_valid_q),
-    .bm_chien_len_q(bm_chien_len_q),
-    .bm_chien_ctx_q(bm_chien_ctx_q),
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .bm_chien_valid_q      (bm_chien_valid_q),
+    .bm_chien_len_q        (bm_chien_len_q),
+    .bm_chien_ctx_q        (bm_chien_ctx_q),
     .chien_queue_wr_valid_q(chien_queue_wr_valid_q),
     .chien_queue_wr_entry_q(chien_queue_wr_entry_q),
-    .chien_queue_wr_desc_q(chien_queue_wr_desc_q),
-    .lookup_sop(u_replay.ring_sop_q[bm_chien_ctx_q.start_row[6:0]]),
-    .result_push(u_start.fifo_push),
-    .result_pop(u_start.fifo_pop),
-    .result_count_q(u_start.fifo_count_q),
-    .head_valid(head_valid),
-    .head_pop(head_pop),
-    .valid_s0(valid_s0),
-    .sop_s0(sop_s0),
-    .eop_s0(eop_s0),
-    .abort_s0(abort_s0),
-    .active_valid_q(active_valid_q),
-    .row_live_s4(u_compact.live_s4),
-    .row_count_s4(u_compact.count),
-    .root_count_q(u_roots.count_q),
-    .root_push_count(u_roots.push_count),
-    .end_push(u_desc.end_push),
-    .end_pop(u_desc.end_pop),
-    .end_count_q(u_desc.end_count_q),
-    .landed_q(u_desc.landed_q),
-    .land_valid(u_desc.in_valid),
-    .land_tag(u_desc.in_tag),
-    .emit(u_desc.emit),
-    .emit_tag(u_desc.emit_tag),
-    .emit_roots_short      (u_desc.emit && !u_desc.emit_ctx.prefail &&
-                            (u_desc.end_head.roots < u_desc.emit_ctx.deg))
+    .chien_queue_wr_desc_q (chien_queue_wr_desc_q),
+    .lookup_sop            (u_replay.ring_sop_q[bm_chien_ctx_q.start_row[6:0]]),
+    .result_push           (u_start.fifo_push),
+    .result_pop            (u_start.fifo_pop),
+    .result_count_q        (u_start.fifo_count_q),
+    .head_valid            (head_valid),
+    .head_pop              (head_pop),
+    .valid_s0              (valid_s0),
+    .sop_s0                (sop_s0),
+    .eop_s0                (eop_s0),
+    .abort_s0              (abort_s0),
+    .active_valid_q        (active_valid_q),
+    .row_live_s4           (u_compact.live_s4),
+    .row_count_s4          (u_compact.count),
+    .root_count_q          (u_roots.count_q),
+    .root_push_count       (u_roots.push_count),
+    .end_push              (u_desc.end_push),
+    .end_pop               (u_desc.end_pop),
+    .end_count_q           (u_desc.end_count_q),
+    .landed_q              (u_desc.landed_q),
+    .land_valid            (u_desc.in_valid),
+    .land_tag              (u_desc.in_tag),
+    .emit                  (u_desc.emit),
+    .emit_tag              (u_desc.emit_tag),
+    .emit_prefail          (u_desc.emit_ctx.prefail),
+    .emit_roots            (u_desc.end_head.roots),
+    .emit_deg              (u_desc.emit_ctx.deg)
 );
