@@ -112,13 +112,12 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   No layout (`make pnr`) and no gate-level check have been run.
 - The formal target (`make formal`) is not built yet.
 - `make coverage` has not yet been run after a complete `make test`, so the
-  coverage figures are open. Over the unit benches that had finished (every
-  unit bench except those of `crs_rx_front`, `crs_soft_queue`, `crs_rx_out`,
-  `crs_reset_sync` and the register block, and no top-level test), 2,800 of
-  2,830 lines (98.9%) and 2,516 of 2,544 branches (98.9%) were covered, and
-  every unit with data met the goal except `crs_regs`, whose own bench had not
-  run. `cp_reset_full_queue` is not hit by the Chase unit bench and is
-  expected from the top-level Chase test `reset_queue`.
+  coverage figures are open. Over the unit benches that had finished (all but
+  the soft-queue bench, and no top-level test), 3,224 of 3,243 lines (99.4%)
+  and 2,803 of 2,830 branches (99.0%) were covered, every unit with data met
+  the goal, and 11 of the 12 cover points were hit. `cp_reset_full_queue` is
+  not hit by the Chase unit bench and is expected from the top-level Chase test
+  `reset_queue`.
 - Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
   reset in the middle of soft work in the Chase bench, and the re-syndrome
   check (M28) cannot fail behind a correct winner search, so it needs an
