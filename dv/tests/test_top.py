@@ -33,6 +33,11 @@ def run(build, module, testcase, seed=1):
                testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build})
 
 
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_build(build):
+    runner.build("crs_rsfec_top", sources(), f"top_{build}", parameters=BUILDS[build])
+
+
 def test_large_line_rate():
     run("large", "top_rx", "line_rate")
 

@@ -14,10 +14,11 @@ module crs_chien_forney_chk
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic bm_chien_valid_q,
+    input logic                    bm_chien_valid_q,
+    input logic          [T_W-1:0] bm_chien_len_q,
     // verilator lint_off UNUSEDSIGNAL
     // only the entry of a result and some descriptor fields are checked
-    input crs_hard_ctx_t bm_chien_ctx_q,
+    input crs_hard_ctx_t           bm_chien_ctx_q,
 
     input logic                   chien_queue_wr_valid_q,
     input logic      [QIDX_W-1:0] chien_queue_wr_entry_q,
@@ -50,7 +51,10 @@ module crs_chien_forney_chk
     input logic [  Picks-1:0]              land_valid,
     input logic [  Picks-1:0][TagBits-1:0] land_tag,
     input logic                            emit,
-    input logic [TagBits-1:0]              emit_tag
+    input logic [TagBits-1:0]              emit_tag,
+    input logic                            emit_prefail,
+    input logic [      T_W:0]              emit_roots,
+    input logic [    T_W-1:0]              emit_deg
 );
 
   localparam int unsigned ResultDepth = HARD_LATENCY / CW_MIN_CYCLES + 2;
@@ -184,6 +188,21 @@ module crs_chien_forney_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       chien_queue_wr_valid_q |-> !chien_queue_wr_desc_q.rescued && !chien_queue_wr_desc_q.lowconf);
 
+  // cover points
+  cp_t_errors :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chien_queue_wr_valid_q && !chien_queue_wr_desc_q.fail &&
+      (chien_queue_wr_desc_q.ncorr == chien_queue_wr_desc_q.prof.t));
+
+  cp_t_plus_one_errors :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bm_chien_valid_q && (bm_chien_len_q == bm_chien_ctx_q.prof.t + 1'b1));
+
+  // a locator of degree t or less that has fewer roots than its degree below n
+  cp_root_past_n :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      emit && !emit_prefail && (emit_roots < {1'b0, emit_deg}));
+
 endmodule
 
 bind crs_chien_forney crs_chien_forney_chk #(
@@ -192,6 +211,7 @@ bind crs_chien_forney crs_chien_forney_chk #(
     .clk                   (clk),
     .rst_n                 (rst_n),
     .bm_chien_valid_q      (bm_chien_valid_q),
+    .bm_chien_len_q        (bm_chien_len_q),
     .bm_chien_ctx_q        (bm_chien_ctx_q),
     .chien_queue_wr_valid_q(chien_queue_wr_valid_q),
     .chien_queue_wr_entry_q(chien_queue_wr_entry_q),
@@ -218,5 +238,8 @@ bind crs_chien_forney crs_chien_forney_chk #(
     .land_valid            (u_desc.in_valid),
     .land_tag              (u_desc.in_tag),
     .emit                  (u_desc.emit),
-    .emit_tag              (u_desc.emit_tag)
+    .emit_tag              (u_desc.emit_tag),
+    .emit_prefail          (u_desc.emit_ctx.prefail),
+    .emit_roots            (u_desc.end_head.roots),
+    .emit_deg              (u_desc.emit_ctx.deg)
 );

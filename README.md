@@ -61,15 +61,26 @@ Formal harnesses and their SymbiYosys tasks are kept in `formal/`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
-`make lint`, `make elab`, `make test`, `make formal` and `make mutants`. The
-EDA tools (Verilator 5.052, slang, Yosys with slang, SymbiYosys with Yices
-and Bitwuzla, Verible) are expected on PATH.
+`make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
+`make mutants`. The EDA tools (Verilator 5.052, slang, Yosys with slang,
+SymbiYosys with Yices and Bitwuzla, Verible) are expected on PATH. `JOBS` sets the number of parallel jobs of every target and defaults to
+the number of cores.
+
+Each bench is built once per parameter set and shared by all tests that use it.
+The two top-level builds (large and small) are made first, while the unit
+benches run, and the top-level cases are then handed to the workers one at a
+time. Every bench is built with Verilator line and user coverage, and every run
+leaves its own data file, so `make coverage` only merges and reports the data of
+the last `make test`. Exclusions from the line and branch figures are listed with
+a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goal in
+`dv/coverage_report/misses.tsv`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on |
+| `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on and coverage collected |
+| `make coverage` | merges the coverage of the last `make test` and reports lines and branches per unit of the shipped RTL and the hits of every cover point of the bound checkers; fails on an unhit cover point and on a unit under 90% of lines or branches that is not a listed miss |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes, `JOBS` at a time, failing on any failed or undecided proof not listed in `formal/known_failures` |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
@@ -88,6 +99,8 @@ and Bitwuzla, Verible) are expected on PATH.
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, six unbounded and one bounded at 24 cycles, 5 minutes with two jobs | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | not yet measured over a complete run | `make coverage` |
+| cover points of the bound checkers | each hit at least once | not yet measured over a complete run | `make coverage` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
@@ -101,8 +114,6 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   memory check on two waiting queues held in `crs_ram_tp`, which has no macro
   view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
   No layout (`make pnr`) and no gate-level check have been run.
-- The coverage target (`make coverage`) is not built yet, although every unit
-  now runs at the top level.
 - The receive front end's profile proof is bounded to 24 cycles from reset, and
   the header search proof cuts the contexts' branch decisions, so it covers the
   extension count for any decisions only. The proofs are listed in the
@@ -112,6 +123,13 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   registers, the fetch pipeline, the current and pending profile), so a change
   to those registers needs the matching change in `formal/crs_soft_queue_fv.sv`
   or `formal/crs_encoder_fv.sv`.
+- `make coverage` has not yet been run after a complete `make test`, so the
+  coverage figures are open. Over the unit benches that had finished (all but
+  the soft-queue bench, and no top-level test), 3,224 of 3,243 lines (99.4%)
+  and 2,803 of 2,830 branches (99.0%) were covered, every unit with data met
+  the goal, and 11 of the 12 cover points were hit. `cp_reset_full_queue` is
+  not hit by the Chase unit bench and is expected from the top-level Chase test
+  `reset_queue`.
 - Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
   reset in the middle of soft work in the Chase bench, and the re-syndrome
   check (M28) cannot fail behind a correct winner search, so it needs an
@@ -139,8 +157,7 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   refused by it, so a refusal is not provoked at the top level.
 - Counter saturation is tested only in the register-block bench, by preloading
   a counter.
-- `bash .ci/run` takes about three quarters of an hour on eight cores, well
-  over the ten-minute aim: the top-level tests build the design six times and
-  run their cases one after another within each file, and every mutant builds
-  its own bench. The profile cases share the `test_top.py` build, so they add
-  about eight minutes to that file, measured case by case and not in a CI run.
+- `bash .ci/run` took about three quarters of an hour on eight cores before the
+  top-level builds were shared, and has not been timed as a whole since. The
+  two top-level builds remain the longest single steps of `make test`, and
+  every mutant still builds its own bench.
