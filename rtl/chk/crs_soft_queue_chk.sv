@@ -23,19 +23,24 @@ module crs_soft_queue_chk
     input logic                    out_queue_fetch_valid,
     input logic       [QIDX_W-1:0] out_queue_fetch_entry,
     input logic                    queue_out_fetch_valid_q,
+    input logic       [QIDX_W-1:0] out_queue_probe_entry,
+    input logic                    queue_out_probe_live,
+    input logic       [ ROW_W-1:0] queue_out_probe_start_row,
 
-    input logic                         alloc,
-    input logic       [QUEUE_DEPTH-1:0] live_q,
-    input crs_kind_e  [QUEUE_DEPTH-1:0] kind_q,
-    input logic                         hard_hold_valid_q,
-    input logic                         hard_leave,
-    input logic       [            2:0] hard_fifo_count_q,
-    input logic                         merge_hold_valid_q,
-    input logic                         merge_leave,
-    input logic                         merge_go,
+    input logic                                    alloc,
+    input logic       [QUEUE_DEPTH-1:0]            live_q,
+    input logic       [QUEUE_DEPTH-1:0][ROW_W-1:0] start_row_q,
+    input logic       [     QIDX_W-1:0]            probe_base_q,
+    input crs_kind_e  [QUEUE_DEPTH-1:0]            kind_q,
+    input logic                                    hard_hold_valid_q,
+    input logic                                    hard_leave,
+    input logic       [            2:0]            hard_fifo_count_q,
+    input logic                                    merge_hold_valid_q,
+    input logic                                    merge_leave,
+    input logic                                    merge_go,
     // verilator lint_off UNUSEDSIGNAL
     // entry only
-    input crs_merge_t                   merge_hold_q
+    input crs_merge_t                              merge_hold_q
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -84,6 +89,16 @@ module crs_soft_queue_chk
   ))
   else $error("fetch result without a fetch");
 
+  // probe answers equal the entry state while the probe moves up by one at most
+  logic [QIDX_W-1:0] probe_move;
+
+  assign probe_move = out_queue_probe_entry - probe_base_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_move <= QIDX_W'(1) |-> queue_out_probe_live == live_q[out_queue_probe_entry] &&
+      (!queue_out_probe_live || queue_out_probe_start_row == start_row_q[out_queue_probe_entry]))
+  else $error("probe answer for entry %0d differs from its state", out_queue_probe_entry);
+
   // hard results and claims
   assert property (@(posedge clk) disable iff (!rst_n)
       chien_queue_wr_valid_q |->
@@ -123,28 +138,33 @@ module crs_soft_queue_chk
 endmodule
 
 bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .front_queue_marks_q     (front_queue_marks_q),
-    .chien_queue_wr_valid_q  (chien_queue_wr_valid_q),
-    .chien_queue_wr_entry_q  (chien_queue_wr_entry_q),
-    .soft_queue_claim_valid_q(soft_queue_claim_valid_q),
-    .soft_queue_claim_entry_q(soft_queue_claim_entry_q),
-    .soft_queue_merge_valid_q(soft_queue_merge_valid_q),
-    .soft_queue_merge_q      (soft_queue_merge_q),
-    .queue_soft_merge_ack_q  (queue_soft_merge_ack_q),
-    .queue_soft_merge_drop_q (queue_soft_merge_drop_q),
-    .out_queue_fetch_valid   (out_queue_fetch_valid),
-    .out_queue_fetch_entry   (out_queue_fetch_entry),
-    .queue_out_fetch_valid_q (queue_out_fetch_valid_q),
-    .alloc                   (alloc),
-    .live_q                  (live_q),
-    .kind_q                  (kind_q),
-    .hard_hold_valid_q       (hard_hold_valid_q),
-    .hard_leave              (hard_leave),
-    .hard_fifo_count_q       (hard_fifo_count_q),
-    .merge_hold_valid_q      (merge_hold_valid_q),
-    .merge_leave             (merge_leave),
-    .merge_go                (merge_go),
-    .merge_hold_q            (merge_hold_q)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .front_queue_marks_q      (front_queue_marks_q),
+    .chien_queue_wr_valid_q   (chien_queue_wr_valid_q),
+    .chien_queue_wr_entry_q   (chien_queue_wr_entry_q),
+    .soft_queue_claim_valid_q (soft_queue_claim_valid_q),
+    .soft_queue_claim_entry_q (soft_queue_claim_entry_q),
+    .soft_queue_merge_valid_q (soft_queue_merge_valid_q),
+    .soft_queue_merge_q       (soft_queue_merge_q),
+    .queue_soft_merge_ack_q   (queue_soft_merge_ack_q),
+    .queue_soft_merge_drop_q  (queue_soft_merge_drop_q),
+    .out_queue_fetch_valid    (out_queue_fetch_valid),
+    .out_queue_fetch_entry    (out_queue_fetch_entry),
+    .queue_out_fetch_valid_q  (queue_out_fetch_valid_q),
+    .out_queue_probe_entry    (out_queue_probe_entry),
+    .queue_out_probe_live     (queue_out_probe_live),
+    .queue_out_probe_start_row(queue_out_probe_start_row),
+    .alloc                    (alloc),
+    .live_q                   (live_q),
+    .start_row_q              (start_row_q),
+    .probe_base_q             (probe_base_q),
+    .kind_q                   (kind_q),
+    .hard_hold_valid_q        (hard_hold_valid_q),
+    .hard_leave               (hard_leave),
+    .hard_fifo_count_q        (hard_fifo_count_q),
+    .merge_hold_valid_q       (merge_hold_valid_q),
+    .merge_leave              (merge_leave),
+    .merge_go                 (merge_go),
+    .merge_hold_q             (merge_hold_q)
 );

@@ -133,9 +133,50 @@ module crs_soft_queue
     end
   end
 
-  // probe
-  assign queue_out_probe_live = live_q[out_queue_probe_entry];
-  assign queue_out_probe_start_row = start_row_q[out_queue_probe_entry];
+  // probe answers for the probed entry and the one above it
+  // Both answers are taken from the entry probed in the previous cycle, with the
+  // allocation and fetch of that cycle forwarded, so the output only picks one of
+  // two flops. An answer is right when the probe entry stays or moves up by one.
+  logic [       1:0][QIDX_W-1:0] probe_entry;
+  logic [       1:0]             probe_live_d;
+  logic [       1:0][ ROW_W-1:0] probe_start_row_d;
+  logic [QIDX_W-1:0]             probe_base_q;
+  logic [       1:0]             probe_live_q;
+  logic [       1:0][ ROW_W-1:0] probe_start_row_q;
+  logic                          probe_step;
+
+  assign probe_entry[0] = out_queue_probe_entry;
+  assign probe_entry[1] = out_queue_probe_entry + 1'b1;
+
+  always_comb begin
+    for (int unsigned step = 0; step < 2; step++) begin
+      probe_live_d[step] = live_q[probe_entry[step]] &&
+          !(out_queue_fetch_valid && (out_queue_fetch_entry == probe_entry[step]));
+      probe_start_row_d[step] = start_row_q[probe_entry[step]];
+      if (alloc && (front_queue_marks_q.eop_entry == probe_entry[step])) begin
+        probe_live_d[step] = 1'b1;
+        probe_start_row_d[step] = front_queue_marks_q.eop_start_row;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_base_q <= '0;
+      probe_live_q <= '0;
+    end else begin
+      probe_base_q <= out_queue_probe_entry;
+      probe_live_q <= probe_live_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    probe_start_row_q <= probe_start_row_d;
+  end
+
+  assign probe_step = (out_queue_probe_entry != probe_base_q);
+  assign queue_out_probe_live = probe_live_q[probe_step];
+  assign queue_out_probe_start_row = probe_start_row_q[probe_step];
 
   // port arbitration, fetch first, then hard writes, then merges, header results last
   // A merge checks the live bit when it reaches the port, so a fetch sampled at

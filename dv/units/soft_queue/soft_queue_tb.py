@@ -54,6 +54,8 @@ class QueueBench:
         self.answers = []
         self.fetch_due = {}
         self.fetched = []
+        self.fetch_next_applied = 0
+        self.walked = {0: 0, 1: 0}
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -213,11 +215,43 @@ class QueueBench:
         self.fetched.append((entry, "merged" if record.merged is not None else "hard", timeout))
 
     async def probe(self, entry):
-        """Probe outputs are combinational; read them before the next rising edge."""
+        """Answers are registered from the entry probed in the previous cycle, so a probe that
+        jumps is held for one cycle and read after its edge."""
         self.dut.out_queue_probe_entry.value = entry
-        await Timer(250, unit="ps")
+        await self.run(1)
         return int(self.dut.queue_out_probe_live.value), int(
             self.dut.queue_out_probe_start_row.value)
+
+    def probe_expect(self, entry):
+        record = self.entries.get(entry)
+        if record is None or record.fetch_sampled:
+            return 0, None
+        return 1, record.start_row
+
+    async def walk(self, cycles):
+        """Steps the probe as the output stage does, one entry up in the cycle of each fetch,
+        and checks its answer before every edge against the entries as they were at the last
+        edge."""
+        for _ in range(cycles):
+            self.idle()
+            actions = self.actions.pop(self.cycle, [])
+            fetches = sum(1 for action, _ in actions if action == "fetch")
+            entry = (self.fetch_next_applied + fetches) % cs.QUEUE_DEPTH
+            expected = self.probe_expect(entry)
+            for action, args in actions:
+                self.apply(action, args)
+            self.fetch_next_applied = entry
+            self.dut.out_queue_probe_entry.value = entry
+            await Timer(250, unit="ps")
+            live = int(self.dut.queue_out_probe_live.value)
+            row = int(self.dut.queue_out_probe_start_row.value)
+            assert live == expected[0], f"cycle {self.cycle}: probe live of entry {entry}"
+            if live:
+                assert row == expected[1], f"cycle {self.cycle}: probe row of entry {entry}"
+            self.walked[live] += 1
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.observe()
 
 
 async def fresh(dut, seed):
@@ -248,8 +282,8 @@ async def alloc_hard_fetch_order(dut):
         await bench.run(1)
         if bench.cycle % 29 == 0 and bench.entries:
             entry = bench.rng.choice(list(bench.entries))
-            record = bench.entries[entry]
             live, row = await bench.probe(entry)
+            record = bench.entries[entry]
             expected = int(not record.fetch_sampled)
             assert live == expected, f"cycle {bench.cycle}: probe live of entry {entry}"
             if live:
@@ -324,6 +358,24 @@ async def claim_and_timeout(dut):
     timeouts = {entry: timeout for entry, _, timeout in bench.fetched}
     assert timeouts == {0: 1, 1: 0, 2: 0, 3: 1, 4: 0}, timeouts
     assert bench.answers == ["ack", "ack", "drop"], bench.answers
+
+
+@cocotb.test()
+async def probe_walk(dut):
+    """The probe steps as the output stage's does, with fetches in back-to-back cycles and
+    idle spells that empty the queue, so entries are also allocated while probed. Its answer
+    is checked before every edge."""
+    bench = await fresh(dut, 17)
+    cycle = 4
+    for _ in range(300):
+        cycle += bench.rng.choice([4, 5, 8, 40])
+        for offset in range(2):
+            entry = bench.alloc(cycle + offset, start_row=bench.rng.randrange(1024))
+            bench.hard(cycle + offset + 2, entry)
+            bench.fetch(cycle + offset + 10)
+    await bench.walk(cycle + 30)
+    assert len(bench.fetched) == 600
+    assert min(bench.walked.values()) > 100, bench.walked
 
 
 @cocotb.test()
