@@ -139,11 +139,15 @@ until rows written after ``rst_n`` arrive.
 256 words, with per-entry state in flops: live, start row, kind, soft pending,
 merged. Entries are allocated from the front-end marks at the codeword's end,
 written by the hard path, and may be claimed and merged by a soft engine. The
-output stage probes the next entry's live bit and start row, and fetches it; a
-fetch has priority on the RAM, returns the descriptor exactly ``FETCH_LATENCY``
-stages later, frees the entry and locks it against merges. A merge that meets a
-fetched entry, in the same cycle or later, is dropped, and a fetch of an entry
-whose soft work was claimed and never merged reports a timeout.
+output stage probes the next entry's live bit and start row, and fetches it. The
+probe answer is taken from flops that hold the live bit and start row of the
+entry probed in the previous cycle and of the entry above it, updated by that
+cycle's allocation and fetch, so the probe entry must stay or move up by one
+from one cycle to the next. A fetch has priority on the RAM, returns the
+descriptor exactly ``FETCH_LATENCY`` stages later, frees the entry and locks it
+against merges. A merge that meets a fetched entry, in the same cycle or later,
+is dropped, and a fetch of an entry whose soft work was claimed and never merged
+reports a timeout.
 
 ``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. At a
 start row it fetches the next entry when that entry is live and its start row
