@@ -140,12 +140,14 @@ until rows written after ``rst_n`` arrive.
 merged. Entries are allocated from the front-end marks at the codeword's end,
 written by the hard path, and may be claimed and merged by a soft engine. The
 output stage probes the next entry's live bit and start row, and fetches it. The
-probe answer is taken from flops that hold the live bit and start row of the
-entry probed in the previous cycle and of the entry above it, updated by that
-cycle's allocation and fetch, so the probe entry must stay or move up by one
-from one cycle to the next. A fetch has priority on the RAM, returns the
-descriptor exactly ``FETCH_LATENCY`` stages later, frees the entry and locks it
-against merges. A merge that meets a fetched entry, in the same cycle or later,
+probe is answered from a window of flops that holds the live bit and start row
+of the entry probed in the previous cycle and of the two entries above it. The
+window moves with the probe and takes in each cycle's allocation and fetch, and
+only the entry that enters it is read from the state arrays. The probe entry
+must therefore start at 0 after ``rst_n`` and stay or move up by one from one
+cycle to the next, as the output stage's does. A fetch has priority on the RAM,
+returns the descriptor exactly ``FETCH_LATENCY`` stages later, frees the entry
+and locks it against merges. A merge that meets a fetched entry, in the same cycle or later,
 is dropped, and a fetch of an entry whose soft work was claimed and never merged
 reports a timeout.
 

@@ -31,6 +31,8 @@ module crs_soft_queue_chk
     input logic       [QUEUE_DEPTH-1:0]            live_q,
     input logic       [QUEUE_DEPTH-1:0][ROW_W-1:0] start_row_q,
     input logic       [     QIDX_W-1:0]            probe_base_q,
+    input logic       [            2:0]            probe_live_q,
+    input logic       [            2:0][ROW_W-1:0] probe_start_row_q,
     input crs_kind_e  [QUEUE_DEPTH-1:0]            kind_q,
     input logic                                    hard_hold_valid_q,
     input logic                                    hard_leave,
@@ -89,15 +91,29 @@ module crs_soft_queue_chk
   ))
   else $error("fetch result without a fetch");
 
-  // probe answers equal the entry state while the probe moves up by one at most
+  // probe window
   logic [QIDX_W-1:0] probe_move;
 
   assign probe_move = out_queue_probe_entry - probe_base_q;
 
+  assert property (@(posedge clk) disable iff (!rst_n) probe_move <= QIDX_W'(1))
+  else $error("probe moved from entry %0d to %0d", probe_base_q, out_queue_probe_entry);
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      probe_move <= QIDX_W'(1) |-> queue_out_probe_live == live_q[out_queue_probe_entry] &&
+      queue_out_probe_live == live_q[out_queue_probe_entry] &&
       (!queue_out_probe_live || queue_out_probe_start_row == start_row_q[out_queue_probe_entry]))
   else $error("probe answer for entry %0d differs from its state", out_queue_probe_entry);
+
+  for (genvar slot = 0; slot < 3; slot++) begin : g_window
+    logic [QIDX_W-1:0] entry;
+
+    assign entry = probe_base_q + QIDX_W'(slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        probe_live_q[slot] == live_q[entry] &&
+        (!probe_live_q[slot] || probe_start_row_q[slot] == start_row_q[entry]))
+    else $error("probe window differs from entry %0d", entry);
+  end
 
   // hard results and claims
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,6 +175,8 @@ bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
     .live_q                   (live_q),
     .start_row_q              (start_row_q),
     .probe_base_q             (probe_base_q),
+    .probe_live_q             (probe_live_q),
+    .probe_start_row_q        (probe_start_row_q),
     .kind_q                   (kind_q),
     .hard_hold_valid_q        (hard_hold_valid_q),
     .hard_leave               (hard_leave),

@@ -133,29 +133,45 @@ module crs_soft_queue
     end
   end
 
-  // probe answers for the probed entry and the one above it
-  // Both answers are taken from the entry probed in the previous cycle, with the
-  // allocation and fetch of that cycle forwarded, so the output only picks one of
-  // two flops. An answer is right when the probe entry stays or moves up by one.
-  logic [       1:0][QIDX_W-1:0] probe_entry;
-  logic [       1:0]             probe_live_d;
-  logic [       1:0][ ROW_W-1:0] probe_start_row_d;
+  // probe window
+  // The live bit and start row of the last probed entry and of the two above it
+  // are kept in flops and moved along with the probe, so the probe entry drives
+  // no array select. The probe entry must start at 0 after rst_n and move up by
+  // one at most each cycle.
+  logic [       2:0][QIDX_W-1:0] probe_entry;
+  logic [       2:0]             probe_live_s0;
+  logic [       2:0][ ROW_W-1:0] probe_start_row_s0;
+  logic [       2:0]             probe_live_d;
+  logic [       2:0][ ROW_W-1:0] probe_start_row_d;
   logic [QIDX_W-1:0]             probe_base_q;
-  logic [       1:0]             probe_live_q;
-  logic [       1:0][ ROW_W-1:0] probe_start_row_q;
+  logic [QIDX_W-1:0]             probe_far_q;
+  logic [       2:0]             probe_live_q;
+  logic [       2:0][ ROW_W-1:0] probe_start_row_q;
   logic                          probe_step;
 
-  assign probe_entry[0] = out_queue_probe_entry;
-  assign probe_entry[1] = out_queue_probe_entry + 1'b1;
+  assign probe_step = (out_queue_probe_entry != probe_base_q);
 
+  // window moved to the probe entry
+  assign probe_live_s0[0] = probe_step ? probe_live_q[1] : probe_live_q[0];
+  assign probe_live_s0[1] = probe_step ? probe_live_q[2] : probe_live_q[1];
+  assign probe_live_s0[2] = probe_step ? live_q[probe_far_q] : probe_live_q[2];
+  assign probe_start_row_s0[0] = probe_step ? probe_start_row_q[1] : probe_start_row_q[0];
+  assign probe_start_row_s0[1] = probe_step ? probe_start_row_q[2] : probe_start_row_q[1];
+  assign probe_start_row_s0[2] = probe_step ? start_row_q[probe_far_q] : probe_start_row_q[2];
+
+  assign queue_out_probe_live = probe_live_s0[0];
+  assign queue_out_probe_start_row = probe_start_row_s0[0];
+
+  // this cycle's allocation and fetch
   always_comb begin
-    for (int unsigned step = 0; step < 2; step++) begin
-      probe_live_d[step] = live_q[probe_entry[step]] &&
-          !(out_queue_fetch_valid && (out_queue_fetch_entry == probe_entry[step]));
-      probe_start_row_d[step] = start_row_q[probe_entry[step]];
-      if (alloc && (front_queue_marks_q.eop_entry == probe_entry[step])) begin
-        probe_live_d[step] = 1'b1;
-        probe_start_row_d[step] = front_queue_marks_q.eop_start_row;
+    for (int unsigned slot = 0; slot < 3; slot++) begin
+      probe_entry[slot] = out_queue_probe_entry + QIDX_W'(slot);
+      probe_live_d[slot] = probe_live_s0[slot] &&
+          !(out_queue_fetch_valid && (out_queue_fetch_entry == probe_entry[slot]));
+      probe_start_row_d[slot] = probe_start_row_s0[slot];
+      if (alloc && (front_queue_marks_q.eop_entry == probe_entry[slot])) begin
+        probe_live_d[slot] = 1'b1;
+        probe_start_row_d[slot] = front_queue_marks_q.eop_start_row;
       end
     end
   end
@@ -163,9 +179,11 @@ module crs_soft_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_base_q <= '0;
+      probe_far_q  <= QIDX_W'(3);
       probe_live_q <= '0;
     end else begin
       probe_base_q <= out_queue_probe_entry;
+      probe_far_q  <= out_queue_probe_entry + QIDX_W'(3);
       probe_live_q <= probe_live_d;
     end
   end
@@ -173,10 +191,6 @@ module crs_soft_queue
   always_ff @(posedge clk) begin
     probe_start_row_q <= probe_start_row_d;
   end
-
-  assign probe_step = (out_queue_probe_entry != probe_base_q);
-  assign queue_out_probe_live = probe_live_q[probe_step];
-  assign queue_out_probe_start_row = probe_start_row_q[probe_step];
 
   // port arbitration, fetch first, then hard writes, then merges, header results last
   // A merge checks the live bit when it reaches the port, so a fetch sampled at

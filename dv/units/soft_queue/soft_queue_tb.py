@@ -214,13 +214,15 @@ class QueueBench:
         record.fetched = True
         self.fetched.append((entry, "merged" if record.merged is not None else "hard", timeout))
 
-    async def probe(self, entry):
-        """Answers are registered from the entry probed in the previous cycle, so a probe that
-        jumps is held for one cycle and read after its edge."""
-        self.dut.out_queue_probe_entry.value = entry
-        await self.run(1)
-        return int(self.dut.queue_out_probe_live.value), int(
-            self.dut.queue_out_probe_start_row.value)
+    async def sweep(self):
+        """Steps the probe over every entry from 0, one a cycle, and returns the live entries."""
+        live = []
+        for entry in range(cs.QUEUE_DEPTH):
+            self.dut.out_queue_probe_entry.value = entry
+            await self.run(1)
+            if int(self.dut.queue_out_probe_live.value):
+                live.append(entry)
+        return live
 
     def probe_expect(self, entry):
         record = self.entries.get(entry)
@@ -263,7 +265,7 @@ async def fresh(dut, seed):
 @cocotb.test()
 async def alloc_hard_fetch_order(dut):
     """Entries wrap twice around the queue; each fetch returns its hard descriptor exactly
-    three stages later, and probes follow allocation and fetch."""
+    three stages later, and the probe follows allocation and fetch."""
     bench = await fresh(dut, 3)
     count = 2 * cs.QUEUE_DEPTH + 40
     spacing = 11
@@ -276,21 +278,9 @@ async def alloc_hard_fetch_order(dut):
         bench.fetch(cycle + lag + (index % 2))
         if index % 7 == 0:
             bench.alloc(cycle + 3, overrun=True)
-    probes = {0: 0, 1: 0}
-    total = 5 + count * spacing + lag + 20
-    while bench.cycle < total:
-        await bench.run(1)
-        if bench.cycle % 29 == 0 and bench.entries:
-            entry = bench.rng.choice(list(bench.entries))
-            live, row = await bench.probe(entry)
-            record = bench.entries[entry]
-            expected = int(not record.fetch_sampled)
-            assert live == expected, f"cycle {bench.cycle}: probe live of entry {entry}"
-            if live:
-                assert row == record.start_row, f"cycle {bench.cycle}: probe row of {entry}"
-            probes[live] += 1
+    await bench.walk(5 + count * spacing + lag + 20)
     assert len(bench.fetched) == count
-    assert min(probes.values()) > 10, probes
+    assert min(bench.walked.values()) > 10, bench.walked
 
 
 @cocotb.test()
@@ -429,9 +419,8 @@ async def reset_with_full_queue(dut):
     assert bench.answers == []
     bench.drop_pending()
     await bench.run(11)
-    for entry in (0, 1, 100, 255):
-        live, _ = await bench.probe(entry)
-        assert live == 0, f"entry {entry} live after reset"
+    live = await bench.sweep()
+    assert live == [], f"entries {live} live after reset"
 
     start = bench.cycle + 2
     bench.merge(start, 0)
