@@ -450,31 +450,20 @@ module crs_regs
   assign cnt_clear = wr_cnt_clear ? clear_wr.clear : '0;
 
   // saturating counters
-  // A clear in the cycle of an event leaves the event's increment. The sum is
-  // split at the increment width, and the upper part, which only takes a carry,
-  // has its increment and its all-ones check computed from the flops, so the
-  // event only drives the low adder and the carry select.
+  // A clear in the cycle of an event leaves the event's increment.
   for (genvar cnt = 0; cnt < CntNum; cnt++) begin : g_cnt
-    logic [         IncW:0] low_sum;
-    logic [CountW-IncW-1:0] high;
-    logic [CountW-IncW-1:0] high_inc;
-    logic                   high_full;
+    logic [CountW:0] sum;
 
-    assign high = cnt_q[cnt][CountW-1:IncW];
-    assign high_inc = high + 1'b1;
-    assign high_full = (high == '1);
-    assign low_sum = {1'b0, cnt_q[cnt][IncW-1:0]} + (IncW + 1)'(cnt_inc[cnt]);
+    assign sum = {1'b0, cnt_q[cnt]} + (CountW + 1)'(cnt_inc[cnt]);
     assign cnt_en[cnt] = cnt_clear[cnt] || (cnt_inc[cnt] != '0);
 
     always_comb begin
       if (cnt_clear[cnt]) begin
         cnt_d[cnt] = CountW'(cnt_inc[cnt]);
-      end else if (low_sum[IncW] && high_full) begin
+      end else if (sum[CountW]) begin
         cnt_d[cnt] = '1;
-      end else if (low_sum[IncW]) begin
-        cnt_d[cnt] = {high_inc, low_sum[IncW-1:0]};
       end else begin
-        cnt_d[cnt] = {high, low_sum[IncW-1:0]};
+        cnt_d[cnt] = sum[CountW-1:0];
       end
     end
 
