@@ -54,6 +54,8 @@ class QueueBench:
         self.answers = []
         self.fetch_due = {}
         self.fetched = []
+        self.fetch_next_applied = 0
+        self.walked = {0: 0, 1: 0}
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -212,12 +214,46 @@ class QueueBench:
         record.fetched = True
         self.fetched.append((entry, "merged" if record.merged is not None else "hard", timeout))
 
-    async def probe(self, entry):
-        """Probe outputs are combinational; read them before the next rising edge."""
-        self.dut.out_queue_probe_entry.value = entry
-        await Timer(250, unit="ps")
-        return int(self.dut.queue_out_probe_live.value), int(
-            self.dut.queue_out_probe_start_row.value)
+    async def sweep(self):
+        """Steps the probe over every entry from 0, one a cycle, and returns the live entries."""
+        live = []
+        for entry in range(cs.QUEUE_DEPTH):
+            self.dut.out_queue_probe_entry.value = entry
+            await self.run(1)
+            if int(self.dut.queue_out_probe_live.value):
+                live.append(entry)
+        return live
+
+    def probe_expect(self, entry):
+        record = self.entries.get(entry)
+        if record is None or record.fetch_sampled:
+            return 0, None
+        return 1, record.start_row
+
+    async def walk(self, cycles):
+        """Steps the probe as the output stage does, one entry up in the cycle of each fetch,
+        and checks its answer before every edge against the entries as they were at the last
+        edge."""
+        for _ in range(cycles):
+            self.idle()
+            actions = self.actions.pop(self.cycle, [])
+            fetches = sum(1 for action, _ in actions if action == "fetch")
+            entry = (self.fetch_next_applied + fetches) % cs.QUEUE_DEPTH
+            expected = self.probe_expect(entry)
+            for action, args in actions:
+                self.apply(action, args)
+            self.fetch_next_applied = entry
+            self.dut.out_queue_probe_entry.value = entry
+            await Timer(250, unit="ps")
+            live = int(self.dut.queue_out_probe_live.value)
+            row = int(self.dut.queue_out_probe_start_row.value)
+            assert live == expected[0], f"cycle {self.cycle}: probe live of entry {entry}"
+            if live:
+                assert row == expected[1], f"cycle {self.cycle}: probe row of entry {entry}"
+            self.walked[live] += 1
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.observe()
 
 
 async def fresh(dut, seed):
@@ -229,7 +265,7 @@ async def fresh(dut, seed):
 @cocotb.test()
 async def alloc_hard_fetch_order(dut):
     """Entries wrap twice around the queue; each fetch returns its hard descriptor exactly
-    three stages later, and probes follow allocation and fetch."""
+    three stages later, and the probe follows allocation and fetch."""
     bench = await fresh(dut, 3)
     count = 2 * cs.QUEUE_DEPTH + 40
     spacing = 11
@@ -242,21 +278,9 @@ async def alloc_hard_fetch_order(dut):
         bench.fetch(cycle + lag + (index % 2))
         if index % 7 == 0:
             bench.alloc(cycle + 3, overrun=True)
-    probes = {0: 0, 1: 0}
-    total = 5 + count * spacing + lag + 20
-    while bench.cycle < total:
-        await bench.run(1)
-        if bench.cycle % 29 == 0 and bench.entries:
-            entry = bench.rng.choice(list(bench.entries))
-            record = bench.entries[entry]
-            live, row = await bench.probe(entry)
-            expected = int(not record.fetch_sampled)
-            assert live == expected, f"cycle {bench.cycle}: probe live of entry {entry}"
-            if live:
-                assert row == record.start_row, f"cycle {bench.cycle}: probe row of {entry}"
-            probes[live] += 1
+    await bench.walk(5 + count * spacing + lag + 20)
     assert len(bench.fetched) == count
-    assert min(probes.values()) > 10, probes
+    assert min(bench.walked.values()) > 10, bench.walked
 
 
 @cocotb.test()
@@ -327,6 +351,24 @@ async def claim_and_timeout(dut):
 
 
 @cocotb.test()
+async def probe_walk(dut):
+    """The probe steps as the output stage's does, with fetches in back-to-back cycles and
+    idle spells that empty the queue, so entries are also allocated while probed. Its answer
+    is checked before every edge."""
+    bench = await fresh(dut, 17)
+    cycle = 4
+    for _ in range(300):
+        cycle += bench.rng.choice([4, 5, 8, 40])
+        for offset in range(2):
+            entry = bench.alloc(cycle + offset, start_row=bench.rng.randrange(1024))
+            bench.hard(cycle + offset + 2, entry)
+            bench.fetch(cycle + offset + 10)
+    await bench.walk(cycle + 30)
+    assert len(bench.fetched) == 600
+    assert min(bench.walked.values()) > 100, bench.walked
+
+
+@cocotb.test()
 async def random_traffic(dut):
     """Codewords end every 11 to 20 cycles, fetches follow in order, and claims and merges
     land at random times around the fetch, some in the fetch cycle."""
@@ -377,9 +419,8 @@ async def reset_with_full_queue(dut):
     assert bench.answers == []
     bench.drop_pending()
     await bench.run(11)
-    for entry in (0, 1, 100, 255):
-        live, _ = await bench.probe(entry)
-        assert live == 0, f"entry {entry} live after reset"
+    live = await bench.sweep()
+    assert live == [], f"entries {live} live after reset"
 
     start = bench.cycle + 2
     bench.merge(start, 0)
