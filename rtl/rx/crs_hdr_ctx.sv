@@ -112,24 +112,41 @@ module crs_hdr_ctx
   pend_e                       pending_q;
   logic        [     Rows-1:0] state_q;
   logic        [     Bits-1:0] taken_q;
-  tap_t                        cur_q;
+  tap_t                        low_q;
   tap_t                        prev_q;
+  tap_t                        cur_q;
+  tap_t                        next_q;
 
-  // read port, one per context
-  logic        [HDR_BIT_W-1:0] read_addr;
-  logic                        read_in_range;
-  tap_t                        read_tap;
+  // two read ports, one per window end
+  // Both are addressed from the registered depth, so the move decision only selects
+  // between them and the 384-to-1 read stays outside the move loop.
+  logic        [HDR_BIT_W-1:0] up_addr;
+  logic        [HDR_BIT_W-1:0] down_addr;
+  tap_t                        up_tap;
+  tap_t                        down_tap;
 
-  assign read_in_range = read_addr < HDR_BIT_W'(Bits);
+  assign up_addr   = start ? HDR_BIT_W'(1) : depth_q + HDR_BIT_W'(2);
+  assign down_addr = start ? '0 : depth_q - HDR_BIT_W'(3);
 
   always_comb begin
-    read_tap = '0;
-    if (read_in_range) begin
-      read_tap.hard  = word_hard_q[read_addr];
-      read_tap.conf  = word_conf_q[read_addr];
-      read_tap.taken = taken_q[read_addr];
+    up_tap = '0;
+    if (up_addr < HDR_BIT_W'(Bits)) begin
+      up_tap.hard = word_hard_q[up_addr];
+      up_tap.conf = word_conf_q[up_addr];
       for (int unsigned row = 0; row < Rows; row++) begin
-        read_tap.col[row] = h_rows[row][read_addr];
+        up_tap.col[row] = h_rows[row][up_addr];
+      end
+    end
+  end
+
+  always_comb begin
+    down_tap = '0;
+    if (down_addr < HDR_BIT_W'(Bits)) begin
+      down_tap.hard  = word_hard_q[down_addr];
+      down_tap.conf  = word_conf_q[down_addr];
+      down_tap.taken = taken_q[down_addr];
+      for (int unsigned row = 0; row < Rows; row++) begin
+        down_tap.col[row] = h_rows[row][down_addr];
       end
     end
   end
@@ -176,34 +193,44 @@ module crs_hdr_ctx
   assign thr_change = active && !update && !fwd_want && !back;
   assign step = (active && update) || fwd || back || thr_change;
 
-  // the window refill address follows the move, so this read closes the cycle
-  always_comb begin
-    if (start) begin
-      read_addr = '0;
-    end else if (back) begin
-      read_addr = depth_q - HDR_BIT_W'(2);
-    end else begin
-      read_addr = depth_q + 1'b1;
-    end
-  end
+  // parity metric of the leaf, one cycle ahead
+  // The sum is taken every cycle over the state that a forward move would reach. A path
+  // update always follows the move into depth K, so the registered sum is the leaf's.
+  localparam int unsigned LeafW = HDR_ENTRY_W + $clog2(Rows);
 
-  // path metric of the leaf
-  logic signed [MetricW-1:0] leaf_parity;
+  logic        [   Rows-1:0] ahead_state;
+  logic signed [  LeafW-1:0] leaf_parity_d;
+  logic signed [  LeafW-1:0] leaf_parity_q;
   logic signed [MetricW-1:0] leaf_metric;
   logic                      leaf_better;
   logic                      leaf_valid;
 
+  assign ahead_state = (cur_q.hard ^ branch) ? state_q ^ cur_q.col : state_q;
+
   always_comb begin
-    leaf_parity = '0;
+    logic signed [LeafW-1:0] sum[Rows];
     for (int unsigned row = 0; row < Rows; row++) begin
-      if (parity_mask[row]) begin
-        leaf_parity = leaf_parity +
-            MetricW'($signed(metric[{parity_conf_q[row], state_q[row]^parity_hard_q[row]}]));
+      sum[row] = parity_mask[row] ?
+          LeafW'($signed(metric[{parity_conf_q[row], ahead_state[row]^parity_hard_q[row]}])) : '0;
+    end
+
+    // balanced adder tree
+    for (int unsigned count = Rows; count > 1; count = (count + 1) / 2) begin
+      for (int unsigned slot = 0; slot < count / 2; slot++) begin
+        sum[slot] = sum[2*slot] + sum[2*slot+1];
+      end
+      if (count % 2 == 1) begin
+        sum[count/2] = sum[count-1];
       end
     end
+    leaf_parity_d = sum[0];
   end
 
-  assign leaf_metric = lam_q + leaf_parity;
+  always_ff @(posedge clk) begin
+    leaf_parity_q <= leaf_parity_d;
+  end
+
+  assign leaf_metric = lam_q + MetricW'(leaf_parity_q);
   assign leaf_better = !found_q || (leaf_metric > $signed(best_q));
   assign leaf_valid  = leaf_metric >= MetricW'($signed(bias));
 
@@ -252,17 +279,22 @@ module crs_hdr_ctx
     end
   end
 
-  // window of depths l - 1 and l
+  // window of depths l - 2 to l + 1
   always_ff @(posedge clk) begin
     if (start) begin
-      cur_q <= read_tap;
+      cur_q  <= down_tap;
+      next_q <= up_tap;
     end else if (fwd) begin
+      low_q        <= prev_q;
       prev_q       <= cur_q;
       prev_q.taken <= branch;
-      cur_q        <= read_tap;
+      cur_q        <= next_q;
+      next_q       <= up_tap;
     end else if (back) begin
+      low_q  <= down_tap;
+      prev_q <= low_q;
       cur_q  <= prev_q;
-      prev_q <= read_tap;
+      next_q <= cur_q;
     end
   end
 
