@@ -667,15 +667,26 @@ the parity symbols also into a 24-bit parity register.
 
 Each context holds its depth, Λ_l, T, the pending branch, the trellis state, the
 branch taken at every depth and a window with the hard bit, confidence, H column
-and taken bit of depths l − 1 and l. Λ_(l−1) is recomputed as Λ_l minus the
-branch metric of depth l − 1, so only Λ_l is stored. The action of the cycle
-chooses the one window refill it needs (depth l + 1 after an extension, l − 2
-after a backward move) through the context's own read port on the word and on
-the bank's H rows, so this read closes the cycle. The leaf metric adds the 24
-parity-bit metrics of the state to Λ_K in the path-update cycle. Requests for
-extensions are granted in sequence order against the global count, and the scan
-of the registered valid and stop bits in rank order gates the next cycle, so the
-contexts act in exactly the cycles of the model.
+and taken bit of depths l − 2 to l + 1. Λ_(l−1) is recomputed as Λ_l minus the
+branch metric of depth l − 1, so only Λ_l is stored. Two read ports of the
+context on the word and on the bank's H rows fetch depths l + 2 and l − 3,
+addressed from the registered depth. An extension shifts the window up and takes
+the upper read, and a backward move shifts it down and takes the lower read, so
+the action of the cycle only selects between registered and fetched taps and the
+384-to-1 reads stay outside the loop that decides the move.
+
+The parity-bit metrics are summed in every cycle for the state that an extension
+from the current node would reach, in a balanced adder tree, and the sum is
+registered. A path update always follows the extension into depth K, so the
+update adds the registered sum to Λ_K and compares the result with the stored
+metric and with B. No cycle is added, the contexts act in exactly the cycles of
+the model and the cycle budget below is unchanged.
+
+A request for an extension is granted when fewer contexts of lower rank request
+one in the same cycle than the room left under the global count, which is
+clipped to 16. The grants therefore take a prefix count of the 16 requests
+rather than a chain of 13-bit increments. The scan of the registered valid and
+stop bits in rank order gates the next cycle.
 
 The result stage picks the first valid sequence, or the best stored metric with
 the lower sequence on equal metrics, builds the mask in permuted order (the

@@ -18,11 +18,11 @@ export SDC_FILE = $(SYN_DIR)/crs_rsfec.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The whole block keeps every module above the size below as its own
-# netlist, so a module that is instantiated many times (Chase lanes, Fano
-# contexts) is mapped once. A flat run of the block did not finish mapping in
-# 46 minutes.
-ifeq ($(DESIGN_NAME),crs_rsfec_top)
+# The whole block and the header decoder keep every module above the size
+# below as its own netlist, so a module that is instantiated many times (Chase
+# lanes, Fano contexts) is mapped once. A flat run of the block did not finish
+# mapping in 46 minutes.
+ifneq ($(filter crs_rsfec_top crs_hdr_dec,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
 endif

@@ -194,8 +194,9 @@ module crs_hdr_ctx
   assign step = (active && update) || fwd || back || thr_change;
 
   // parity metric of the leaf, one cycle ahead
-  // The sum is taken every cycle over the state that a forward move would reach. A path
-  // update always follows the move into depth K, so the registered sum is the leaf's.
+  // The sum is taken over the state that an extension would reach and kept at the
+  // extension. A path update always follows the extension into depth K, so the kept
+  // sum is the leaf's.
   localparam int unsigned LeafW = HDR_ENTRY_W + $clog2(Rows);
 
   logic        [   Rows-1:0] ahead_state;
@@ -227,7 +228,9 @@ module crs_hdr_ctx
   end
 
   always_ff @(posedge clk) begin
-    leaf_parity_q <= leaf_parity_d;
+    if (fwd) begin
+      leaf_parity_q <= leaf_parity_d;
+    end
   end
 
   assign leaf_metric = lam_q + MetricW'(leaf_parity_q);

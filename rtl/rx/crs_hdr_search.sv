@@ -84,19 +84,40 @@ module crs_hdr_search
   end
 
   // global extension count, granted in sequence order
-  logic [HDR_GRANT_W-1:0] granted_d;
+  // A request is granted while fewer earlier requests than the room left under the limit
+  // came in this cycle. The room is clipped to the sequence count, so the grants need
+  // only a prefix count of the requests instead of a chain of 13-bit increments.
+  localparam int unsigned CountW = $clog2(Seqs + 1);
 
+  logic [HDR_GRANT_W-1:0]             room_full;
+  logic [     CountW-1:0]             room;
+  logic [       Seqs-1:0][CountW-1:0] prefix;
+  logic [     CountW-1:0]             requests;
+  logic [HDR_GRANT_W-1:0]             granted_d;
+
+  assign room_full = GlobalLimit - granted_q;
+  assign room = (room_full > HDR_GRANT_W'(Seqs)) ? CountW'(Seqs) : CountW'(room_full);
+
+  // inclusive prefix count, in log2(Seqs) levels
   always_comb begin
-    granted_d = granted_q;
     for (int unsigned seq = 0; seq < Seqs; seq++) begin
-      grant[seq] = granted_d < GlobalLimit;
-      if (request[seq] && grant[seq]) begin
-        granted_d = granted_d + 1'b1;
+      prefix[seq] = CountW'(request[seq]);
+    end
+    for (int unsigned span = 1; span < Seqs; span = span * 2) begin
+      for (int seq = Seqs - 1; seq >= int'(span); seq--) begin
+        prefix[seq] = prefix[seq] + prefix[seq-span];
       end
     end
   end
 
-  assign spent = |(request & ~grant);
+  assign grant[0] = room != '0;
+  for (genvar seq = 1; seq < Seqs; seq++) begin : g_grant
+    assign grant[seq] = prefix[seq-1] < room;
+  end
+
+  assign requests  = prefix[Seqs-1];
+  assign spent     = requests > room;
+  assign granted_d = granted_q + HDR_GRANT_W'(spent ? room : requests);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
