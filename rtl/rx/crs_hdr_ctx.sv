@@ -282,25 +282,7 @@ module crs_hdr_ctx
     end
   end
 
-  // window of depths l - 2 to l + 1
-  always_ff @(posedge clk) begin
-    if (start) begin
-      cur_q  <= down_tap;
-      next_q <= up_tap;
-    end else if (fwd) begin
-      low_q        <= prev_q;
-      prev_q       <= cur_q;
-      prev_q.taken <= branch;
-      cur_q        <= next_q;
-      next_q       <= up_tap;
-    end else if (back) begin
-      low_q  <= down_tap;
-      prev_q <= low_q;
-      cur_q  <= prev_q;
-      next_q <= cur_q;
-    end
-  end
-
+  // branch taken at every depth
   always_ff @(posedge clk) begin
     if (start) begin
       taken_q <= '0;
@@ -309,11 +291,12 @@ module crs_hdr_ctx
     end
   end
 
-  // counts and stop
+  // step count after this cycle
   logic [HDR_STEP_W-1:0] steps_d;
 
   assign steps_d = steps_q + 1'b1;
 
+  // extension and step counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ext_q   <= '0;
@@ -327,24 +310,6 @@ module crs_hdr_ctx
       end
       if (step) begin
         steps_q <= steps_d;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q  <= 1'b1;
-      valid_q <= 1'b0;
-    end else if (start) begin
-      done_q  <= !enable;
-      valid_q <= 1'b0;
-    end else if (run) begin
-      if (refuse || stop_all || (step && (steps_d >= step_limit))) begin
-        done_q <= 1'b1;
-      end
-      if (active && update && leaf_valid) begin
-        done_q  <= 1'b1;
-        valid_q <= 1'b1;
       end
     end
   end
@@ -367,6 +332,44 @@ module crs_hdr_ctx
     if (active && update && leaf_better) begin
       best_taken_q <= taken_q;
       best_state_q <= state_q;
+    end
+  end
+
+  // window of depths l - 2 to l + 1
+  always_ff @(posedge clk) begin
+    if (start) begin
+      cur_q  <= down_tap;
+      next_q <= up_tap;
+    end else if (fwd) begin
+      low_q        <= prev_q;
+      prev_q       <= cur_q;
+      prev_q.taken <= branch;
+      cur_q        <= next_q;
+      next_q       <= up_tap;
+    end else if (back) begin
+      low_q  <= down_tap;
+      prev_q <= low_q;
+      cur_q  <= prev_q;
+      next_q <= cur_q;
+    end
+  end
+
+  // stop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q  <= 1'b1;
+      valid_q <= 1'b0;
+    end else if (start) begin
+      done_q  <= !enable;
+      valid_q <= 1'b0;
+    end else if (run) begin
+      if (refuse || stop_all || (step && (steps_d >= step_limit))) begin
+        done_q <= 1'b1;
+      end
+      if (active && update && leaf_valid) begin
+        done_q  <= 1'b1;
+        valid_q <= 1'b1;
+      end
     end
   end
 
