@@ -265,7 +265,7 @@ view. Its sub-modules ``crs_chase_lane``, ``crs_chase_check``,
 ``crs_hdr_dec`` were not synthesized.
 
 The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
-Fano contexts reads its own column of H in every cycle.
+Fano contexts reads two columns of H in every cycle.
 
 Limits of these results
 -----------------------
