@@ -76,6 +76,10 @@ Flow settings
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 4,096 (flow default)
      - a larger array must use ``crs_ram_sp`` and its macros
+   * - ``SYNTH_HIERARCHICAL``, ``SYNTH_MINIMUM_KEEP_SIZE``
+     - 1 and 10,000, for ``crs_rsfec_top`` and ``crs_hdr_dec`` only
+     - a module instantiated many times (Fano contexts, Chase lanes) is mapped
+       once
 
 Parameters are given to the top through ``VERILOG_TOP_PARAMS``, which the flow
 passes to slang as ``-G`` overrides. A parameter not listed keeps its default,
@@ -113,6 +117,10 @@ which equals the large-build value for every unit.
    * - ``crs_chase``
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5,
        ``GF_POLY`` 1033, ``FCR`` 1
+   * - ``crs_hdr_dec``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 48
+   * - ``crs_hdr_ctx``
+     - none
 
 Constraints
 -----------
@@ -228,6 +236,12 @@ with at most 1 GB of memory.
      - 0
      - 409
      - 461
+   * - ``crs_hdr_ctx``
+     - 62,454
+     - 6,484
+     - 0
+     - 259
+     - @R2R@
 
 The first run found two misses, both fixed in the RTL, and the figures of
 ``crs_encoder`` and ``crs_regs`` above are from the second run:
@@ -243,6 +257,30 @@ The first run found two misses, both fixed in the RTL, and the figures of
   Forney factors became a ROM of 10,240 bits. The delay line now uses
   ``crs_ram_sp`` with two beats a word, written and read on alternate cycles,
   and the table is split by t into parts of 2,560 bits.
+
+``crs_hdr_ctx``, one Fano context of the header decoder, missed by 1,705 ps in
+its first run (43,400 cells, 4,670 µm², register to register −1,454 ps). Both
+misses were fixed in the RTL, and the row above is from the run after the fix:
+
+* The path update summed the 24 parity-bit metrics as a chain of adds in its
+  own cycle, then compared the sum with the stored metric and loaded the best
+  path. The sum is now formed in a balanced tree for the state that an
+  extension reaches and registered at the extension into depth K, so the update
+  cycle holds one add and two compares.
+* The move decision chose the window refill address, and a 384-to-1 read of the
+  word bits and of a column of all 24 H rows closed the cycle into the window
+  registers. A report to those registers on the first netlist gave −434 ps. The
+  window now holds depths l − 2 to l + 1, and two read ports addressed from the
+  registered depth fetch l + 2 and l − 3, so the decision only selects the new
+  contents. The second read port is most of the growth from 43,400 cells.
+
+The worst path of ``crs_hdr_ctx`` now runs from the metric table input through
+the branch metric, the add and the threshold compare to ``ext_req_d``. The context alone does
+not cover the extension grant, which in ``crs_hdr_dec`` runs from the requests
+of all 16 contexts back into their move registers. The grant is now a prefix
+count of the requests against the room left under the global count instead of
+a chain of 13-bit increments. That loop is timed only in a run of
+``crs_hdr_dec``.
 
 The worst path of ``crs_soft_queue`` is the combinational probe from
 ``out_queue_probe_entry`` through the 256-entry live and start-row multiplexers
@@ -261,8 +299,8 @@ table. ``crs_chase`` stops at the memory check on two waiting queues built on
 view. Its sub-modules ``crs_chase_lane``, ``crs_chase_check``,
 ``crs_chase_forney``, ``crs_chase_rows``, ``crs_chase_pre`` and
 ``crs_chase_win`` were synthesized alone and meet the clock with at least
-964 ps of slack, and ``crs_lrs_select`` with 998 ps. ``crs_chase_lanes`` and
-``crs_hdr_dec`` were not synthesized.
+964 ps of slack, and ``crs_lrs_select`` with 998 ps. ``crs_chase_lanes`` was not
+synthesized, and ``crs_hdr_dec`` has no figure yet.
 
 The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
 Fano contexts reads two columns of H in every cycle.

@@ -83,7 +83,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
-| unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
+| unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +259 ps (`crs_hdr_ctx`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
 `dv/mutants/mutants.tsv`, with the equivalence proof in `dv/mutants/proved.tsv`,
@@ -94,7 +94,8 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
 
 - The whole block has not been synthesized. `crs_chase` stops at the flow's
   memory check on two waiting queues held in `crs_ram_tp`, which has no macro
-  view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
+  view, and `crs_chase_lanes` and `crs_hdr_dec` have no synthesis figures, so
+  the extension grant loop across the 16 header contexts is not timed.
   No layout (`make pnr`) and no gate-level check have been run.
 - Coverage (`make coverage`) and formal (`make formal`) targets are not built
   yet, although every unit now runs at the top level.
