@@ -241,7 +241,7 @@ with at most 1 GB of memory.
      - 6,484
      - 0
      - 259
-     - @R2R@
+     - 627
 
 The first run found two misses, both fixed in the RTL, and the figures of
 ``crs_encoder`` and ``crs_regs`` above are from the second run:
