@@ -170,8 +170,8 @@ are the Yosys statistics of the mapped netlist, macros included. Slack is the
 worst setup slack at the WC corner after synthesis, over all paths and over
 register-to-register paths alone. No wire parasitics exist before placement,
 so every slack is optimistic. Each unit took from half a minute
-(``crs_delay_buffer``) to 20 minutes (``crs_chien_forney``) on a shared machine,
-with at most 1 GB of memory.
+(``crs_delay_buffer``) to 38 minutes (``crs_hdr_ctx``, on a heavily loaded
+machine) to synthesize, with at most 1 GB of memory.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
