@@ -29,6 +29,14 @@ ifeq ($(DESIGN_NAME),crs_rsfec_top)
 export SYNTH_BLACKBOXES = $(BLOCK_UNITS)
 endif
 
+# The two largest units keep every module above the size below as its own
+# netlist, so that mapping works on one lane or context at a time. A flat run
+# of the Chase engine was still mapping after 110 minutes.
+ifneq ($(filter crs_chase crs_hdr_dec,$(DESIGN_NAME)),)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
+endif
+
 # large build, per top
 PARAMS_crs_rsfec_top = GF_M 10 BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_POLY 1033 FCR 1 RESET_N 544 RESET_K 514
 PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10

@@ -101,7 +101,7 @@ a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goa
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | not yet measured over a complete run | `make coverage` |
 | cover points of the bound checkers | each hit at least once | not yet measured over a complete run | `make coverage` |
-| unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
+| unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +259 ps (`crs_hdr_ctx`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
 `dv/mutants/mutants.tsv`, with the equivalence proof in `dv/mutants/proved.tsv`,
@@ -112,7 +112,8 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
 
 - The whole block has not been synthesized. `crs_chase` stops at the flow's
   memory check on two waiting queues held in `crs_ram_tp`, which has no macro
-  view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
+  view, and `crs_chase_lanes` and `crs_hdr_dec` have no synthesis figures, so
+  the extension grant loop across the 16 header contexts is not timed.
   No layout (`make pnr`) and no gate-level check have been run.
 - The receive front end's profile proof is bounded to 24 cycles from reset, and
   the header search proof cuts the contexts' branch decisions, so it covers the
