@@ -4,7 +4,9 @@ Usage: python3 run.py [-j JOBS] [ID ...]
 
 A mutant is killed when its test fails, including by the cycle watchdog. A copy
 that does not build, or a line whose text no longer matches, is reported as
-such and is never counted as killed.
+such and is never counted as killed. Every other survivor fails the run unless
+it is waived (two waivers at most) or its equivalence proof is recorded in
+proved.tsv, which prove.py reruns.
 """
 
 import argparse
@@ -21,7 +23,7 @@ TABLE = HERE / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 WAIVED = HERE / "waived.tsv"
 PROVED = HERE / "proved.tsv"
-OPEN = HERE / "open.tsv"
+WAIVERS_MAX = 2
 
 
 def rows():
@@ -64,10 +66,10 @@ def table(path):
     return entries
 
 
-def judge(row, waived, proved, known):
+def judge(row, waived, proved):
     ident = row["id"]
     if ident in proved:
-        # the equivalence run takes minutes on its own, so it is recorded, not repeated
+        # a proof takes minutes, so prove.py reruns it, not this run
         return ident, "proved equivalent: " + proved[ident]
     tree = WORK / ident
     shutil.rmtree(tree, ignore_errors=True)
@@ -84,8 +86,6 @@ def judge(row, waived, proved, known):
     if test.returncode == 0:
         if ident in waived:
             return ident, "survived, waived: " + waived[ident]
-        if ident in known:
-            return ident, "survived, known issue: " + known[ident]
         return ident, "survived"
     if "error: not found" in test.stdout + test.stderr or test.returncode in (4, 5):
         return ident, "test did not run"
@@ -100,21 +100,21 @@ def main():
     wanted = set(args.ids)
     waived = table(WAIVED)
     proved = table(PROVED)
-    known = table(OPEN)
     chosen = [row for row in rows() if not wanted or row["id"] in wanted]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        summary = list(pool.map(lambda row: judge(row, waived, proved, known), chosen))
+        summary = list(pool.map(lambda row: judge(row, waived, proved), chosen))
     for ident, verdict in summary:
         print(ident, verdict)
     killed = sum(1 for _, v in summary if v == "killed")
     waived_count = sum(1 for _, v in summary if v.startswith("survived, waived"))
     proved_count = sum(1 for _, v in summary if v.startswith("proved"))
-    known_count = sum(1 for _, v in summary if v.startswith("survived, known issue"))
     bad = [(i, v) for i, v in summary
-           if v != "killed" and not v.startswith(("survived, waived", "proved", "survived, known"))]
+           if v != "killed" and not v.startswith(("survived, waived", "proved"))]
     print(f"mutants: {killed} killed, {proved_count} proved equivalent, {waived_count} waived, "
-          f"{known_count} surviving as known issues, {len(bad)} other, of {len(summary)}")
-    sys.exit(1 if bad else 0)
+          f"{len(bad)} surviving or not run, of {len(summary)}")
+    if len(waived) > WAIVERS_MAX:
+        print(f"{len(waived)} waivers, at most {WAIVERS_MAX} may stand")
+    sys.exit(1 if bad or len(waived) > WAIVERS_MAX else 0)
 
 
 if __name__ == "__main__":

@@ -57,10 +57,13 @@ class Bench:
         self.stages = {}
         self.watch = []
         self.driven = {}
+        self.reads = 0
+        self.cycle = 0
 
-    async def reset(self):
+    async def reset(self, clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
         for name in ("syn_chase_valid_q", "syn_chase_syn_q", "syn_chase_ctx_q",
                      "lrs_chase_valid_q", "lrs_chase_list_q", "lrs_chase_entry_q",
@@ -138,6 +141,7 @@ class Bench:
             row = dut.chase_delay_rd_row.value.to_unsigned()
             base = row & ~1
             self.returns[cycle + 2] = [self.ram[base], self.ram[base + 1]]
+            self.reads += 1
         if dut.chase_queue_claim_valid_q.value == 1:
             self.claims.append((cycle, dut.chase_queue_claim_entry_q.value.to_unsigned()))
         if dut.chase_queue_merge_valid_q.value == 1:
@@ -145,22 +149,29 @@ class Bench:
             self.merges.append((cycle, merge))
             self.acks[cycle + 2] = "ack"
 
-    async def run(self, tail=1200):
-        await self.reset()
+    async def run(self, tail=1200, clock=True, until=None):
+        """Runs the stream, or stops as soon as until(bench) holds and returns True."""
+        await self.reset(clock)
+        self.driven = {}
         events = self.schedule()
         last = max([cw.hard_at for cw in self.stream.codewords] + [len(self.stream.rows)])
         expected = sum(1 for cw in self.stream.codewords if cw.eligible and not cw.dropped)
         cycle = 0
         while cycle < last + tail:
             await RisingEdge(self.dut.clk)
+            self.cycle = cycle
             self.drive(cycle, events)
             await ReadOnly()
             self.sample(cycle)
+            if until is not None and until(self):
+                await RisingEdge(self.dut.clk)
+                return True
             if cycle > last and len(self.merges) >= expected and not self.acks:
                 # a few more cycles for anything unexpected to show
                 tail = min(tail, cycle - last + 40)
             cycle += 1
         await RisingEdge(self.dut.clk)
+        return False
 
     def check(self):
         log = self.dut._log
@@ -323,3 +334,51 @@ async def burst_budget(dut):
         dut._log.info("codeword %d after its end row: hard result %d, %s, merge %d, lock %d",
                       index, cw.hard_at - cw.end, times, bench.merges[index][0] - cw.end,
                       stream.lock(cw) - cw.end)
+
+
+def handle(dut, name):
+    """An internal signal the test cannot do without."""
+    for part in name.split("."):
+        dut = getattr(dut, part)
+    return dut
+
+
+def burst_stream(seed, count, n_max=N_MAX):
+    rng, stream, builder = new_stream(seed)
+    stream.idle(2)
+    for _ in range(count):
+        n = rng.randint(N_MIN, n_max)
+        cw = builder.rescuable(n, rng.randint(2, T_MAX), ETA_MAX, rng.randint(1, ETA_MAX))
+        stream.add(cw, split=rng.random() < 0.5, idles=rng.randint(0, 4))
+    padding(stream, rng, builder, 300 * count)
+    return stream
+
+
+@cocotb.test()
+async def reset_in_flight(dut):
+    """Resets during soft work, a start-row read, a lane pass and a winner walk, each followed by clean traffic."""
+    walking = handle(dut, "u_win.state_q")
+    walk_state = 2
+
+    def after_claim(cycles):
+        return lambda bench: bool(bench.claims) and bench.cycle >= bench.claims[0][0] + cycles
+
+    stops = [
+        ("soft work", after_claim(20)),
+        ("start-row read", lambda bench: bench.reads == 1),
+        ("lane pass", lambda bench: bench.reads == 6),
+        ("winner walk", lambda bench: walking.value.to_unsigned() == walk_state),
+    ]
+    clock = True
+    for index, (name, until) in enumerate(stops):
+        stream = burst_stream(SEED + 10 + 2 * index, 3)
+        bench = Bench(dut, stream)
+        stopped = await bench.run(clock=clock, until=until)
+        clock = False
+        assert stopped, f"the stream never reached the {name}"
+        dut._log.info("reset during the %s at cycle %d", name, bench.cycle)
+
+        # clean traffic after the reset, checked against the model
+        clean = Bench(dut, burst_stream(SEED + 11 + 2 * index, 3))
+        await clean.run(clock=False)
+        clean.check()

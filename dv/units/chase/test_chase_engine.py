@@ -41,11 +41,37 @@ def builds():
     }
 
 
+def check_sources():
+    return [
+        rtl("rtl/pkg/crs_pkg.sv"),
+        rtl("rtl/pkg/crs_gf_pkg.sv"),
+        rtl("rtl/common/crs_gf_mul.sv"),
+        rtl("rtl/rx/crs_chase_pow.sv"),
+        rtl("rtl/rx/crs_chase_check.sv"),
+    ]
+
+
 @pytest.mark.parametrize("build", ["large", "small", "small_alt"])
 def test_chase(build):
     params, bursts, tests = builds()[build]
     params = dict(params)
-    cfg = dict(params, SEED=71 + ["large", "small", "small_alt"].index(build), BURSTS=bursts)
+    seed = 71 + ["large", "small", "small_alt"].index(build)
+    cfg = dict(params, SEED=seed, BURSTS=bursts)
+
+    # the check alone first, since the engine never hands it a wrong candidate
+    run(
+        toplevel="crs_chase_check",
+        test_module="check_tb",
+        test_dir=HERE,
+        sources=check_sources(),
+        build_name=f"../chase/check_{build}",
+        parameters={name: params[name] for name in ("GF_M", "GF_POLY", "FCR")},
+        extra_env={
+            "CRS_CHECK_CFG": json.dumps(dict(params, SEED=seed + 100)),
+            "COCOTB_REWRITE_ASSERTION_FILES": "check_tb.py",
+        },
+    )
+
     run(
         toplevel="crs_chase",
         test_module="chase_tb",
