@@ -11,7 +11,7 @@ TOP := crs_rsfec_top
 LARGE_PARAMS := GF_M=10 BEAT_SYMS=48 N_MAX=1023 ETA_MAX=5 GF_POLY=1033 FCR=1 RESET_N=544 RESET_K=514
 SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=223
 
-.PHONY: all lint lint-large lint-small test elab elab-large elab-small header-target mutants synth venv clean
+.PHONY: all lint lint-large lint-small test elab elab-large elab-small header-target mutants mutant-proofs synth venv clean
 
 all: lint elab test
 
@@ -45,6 +45,9 @@ synth:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
+
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove.py
 
 header-target:
 	$(PYTHON) dv/model/header_target.py

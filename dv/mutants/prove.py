@@ -1,6 +1,6 @@
 """Rerun the equivalence proofs of the mutants listed in proved.tsv.
 
-Usage: python3 prove.py [ID ...]
+Usage: python3 prove.py [-j JOBS] [ID ...]
 
 Each proof compares the RTL with a mutated copy in build/mutants/ID, using
 dv/mutants/eqy/ID.eqy or dv/mutants/sby/ID.sby. A proof passes only when the
@@ -18,7 +18,7 @@ from run import HERE, PROVED, ROOT, WORK, apply, rows, table
 PROOFS = ROOT / "build" / "eqy"
 
 
-def prove(row):
+def prove(row, jobs):
     ident = row["id"]
     tree = WORK / ident
     shutil.rmtree(tree, ignore_errors=True)
@@ -34,7 +34,7 @@ def prove(row):
 
     # both configurations name their sources from a directory three levels below the root
     if eqy.exists():
-        command, success = ["eqy", "-f", "-d", "proof", str(eqy)], "Successfully proved designs equivalent"
+        command, success = ["eqy", "-f", "-j", str(jobs), "-d", "proof", str(eqy)], "Successfully proved designs equivalent"
         where = work
     elif sby.exists():
         command, success = ["sby", "-f", "-d", str(work / "proof"), str(sby)], "DONE (PASS, rc=0)"
@@ -53,6 +53,7 @@ def prove(row):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=1)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     proved = table(PROVED)
@@ -63,7 +64,7 @@ def main():
     for ident in sorted(missing):
         print(ident, "not in the mutant table")
     for row in chosen:
-        verdict = prove(row)
+        verdict = prove(row, args.jobs)
         print(row["id"], verdict)
         failed |= verdict != "proved equivalent"
     sys.exit(1 if failed else 0)

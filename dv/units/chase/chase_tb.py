@@ -357,8 +357,9 @@ def burst_stream(seed, count, n_max=N_MAX):
 @cocotb.test()
 async def reset_in_flight(dut):
     """Resets during soft work, a start-row read, a lane pass and a winner walk, each followed by clean traffic."""
-    walking = handle(dut, "u_win.state_q")
-    walk_state = 2
+    # the walk is stopped while its picker still holds two positions or more, so
+    # one is left over whatever the next edge takes
+    held = handle(dut, "u_win.held_events_q")
 
     def after_claim(cycles):
         return lambda bench: bool(bench.claims) and bench.cycle >= bench.claims[0][0] + cycles
@@ -367,7 +368,7 @@ async def reset_in_flight(dut):
         ("soft work", after_claim(20)),
         ("start-row read", lambda bench: bench.reads == 1),
         ("lane pass", lambda bench: bench.reads == 6),
-        ("winner walk", lambda bench: walking.value.to_unsigned() == walk_state),
+        ("winner walk", lambda bench: bin(held.value.to_unsigned()).count("1") >= 2),
     ]
     clock = True
     for index, (name, until) in enumerate(stops):
