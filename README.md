@@ -69,6 +69,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+| `make mutant-proofs` | reruns the equivalence proofs of `dv/mutants/proved.tsv` with eqy or SBY (outside CI) |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
 | `make synth` | synthesis and timing of each unit on ASAP7 (outside CI, needs `FLOW_HOME`) |
 
@@ -82,13 +83,14 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
-| mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
+| mutants | 30, each killed, proved equivalent or (at most two) waived | 26 killed, 2 proved equivalent (eqy, SBY), 2 waived, none surviving | `make mutants`, `make mutant-proofs` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
-`dv/mutants/mutants.tsv`, with the equivalence proof in `dv/mutants/proved.tsv`,
-the waivers in `dv/mutants/waived.tsv` and the open survivors in
-`dv/mutants/open.tsv`.
+`dv/mutants/mutants.tsv`, with the equivalence proofs in `dv/mutants/proved.tsv`
+and the waivers in `dv/mutants/waived.tsv`. `make mutants` fails on any other
+survivor and on a third waiver. It does not rerun the proofs, which take
+minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 ## Known issues
 
@@ -98,10 +100,10 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
   No layout (`make pnr`) and no gate-level check have been run.
 - Coverage (`make coverage`) and formal (`make formal`) targets are not built
   yet, although every unit now runs at the top level.
-- Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
-  reset in the middle of soft work in the Chase bench, and the re-syndrome
-  check (M28) cannot fail behind a correct winner search, so it needs an
-  equivalence proof. They are listed in `dv/mutants/open.tsv`.
+- The mutant proofs have limits. M06 is proved on `crs_bm` at GF(2^3) only,
+  and M29 compares the two copies from a common start with every register at
+  zero, so registers without a reset begin equal in both. `make mutants` takes
+  both from `dv/mutants/proved.tsv` without rerunning them.
 - The fourth target is measured with the transmit side idle only
   (`test_large_commit_latency`); commits with the transmit side busy or held
   by backpressure are covered in the encoder's unit bench, not at the top
