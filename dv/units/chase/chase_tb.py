@@ -343,11 +343,11 @@ def handle(dut, name):
     return dut
 
 
-def burst_stream(seed, count, n_max=N_MAX):
+def burst_stream(seed, count):
     rng, stream, builder = new_stream(seed)
     stream.idle(2)
     for _ in range(count):
-        n = rng.randint(N_MIN, n_max)
+        n = rng.randint(N_MIN, N_MAX)
         cw = builder.rescuable(n, rng.randint(2, T_MAX), ETA_MAX, rng.randint(1, ETA_MAX))
         stream.add(cw, split=rng.random() < 0.5, idles=rng.randint(0, 4))
     padding(stream, rng, builder, 300 * count)
