@@ -94,10 +94,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 ## Known issues
 
-- The whole block has not been synthesized. `crs_chase` stops at the flow's
-  memory check on two waiting queues held in `crs_ram_tp`, which has no macro
-  view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
-  No layout (`make pnr`) and no gate-level check have been run.
+- The whole block has not been synthesized. `crs_chase` now passes the flow's
+  memory check, but a run of `make synth` on it had not finished technology
+  mapping after 90 minutes, so it has no timing figures yet. `crs_chase_lanes`
+  and `crs_hdr_dec` have not been synthesized. No layout (`make pnr`) and no
+  gate-level check have been run.
 - Coverage (`make coverage`) and formal (`make formal`) targets are not built
   yet, although every unit now runs at the top level.
 - The mutant proofs have limits. M06 is proved on `crs_bm` at GF(2^3) only,
