@@ -14,7 +14,7 @@ SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_
 LINT_STEPS := $(foreach tool,verilator slang,$(foreach build,large small,lint-$(tool)-$(build)))
 
 .PHONY: all lint lint-large lint-small $(LINT_STEPS) test coverage formal elab elab-large elab-small \
-  header-target mutants synth venv clean
+  header-target mutants mutant-proofs synth venv clean
 
 all: lint elab test
 
@@ -61,6 +61,9 @@ synth:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
+
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove.py
 
 header-target:
 	$(PYTHON) dv/model/header_target.py
