@@ -19,7 +19,7 @@ ORFS = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Yosys's abc can hang on a long TMPDIR, so the system default is used.
 unexport TMPDIR
 
-.PHONY: synth units block summary clean $(addprefix unit-,$(UNITS) $(BLOCK_UNITS))
+.PHONY: synth units block link summary clean $(addprefix unit-,$(UNITS) $(BLOCK_UNITS))
 
 synth: block
 
@@ -30,6 +30,10 @@ units: $(addprefix unit-,$(UNITS))
 # whole block, from the unit netlists and the glue of the top
 TOP_RESULTS = $(WORK_HOME)/results/asap7/crs_rsfec/crs_rsfec_top
 block: $(addprefix unit-,$(BLOCK_UNITS))
+	@$(MAKE) --no-print-directory link
+
+# glue and block timing over the unit netlists already in WORK_HOME
+link:
 	@echo "synth crs_rsfec_top"
 	@rm -f $(WORK_HOME)/reports/asap7/crs_rsfec/crs_rsfec_top/synth_summary.txt
 	@$(ORFS) DESIGN_NAME=crs_rsfec_top clean_synth > $(WORK_HOME)/crs_rsfec_top.log 2>&1
