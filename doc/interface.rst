@@ -666,8 +666,10 @@ survive ``rst_n``.
 
 ``presetn`` resets the register block alone. The shadow profile returns to the
 reset profile, counters and interrupt status clear, and ``apb_pready`` is low
-from the assertion until the register block leaves reset, so no transfer is
-accepted meanwhile. Both datapaths keep running. Codewords in flight keep their
+from the assertion until the third rising edge of ``clk`` after the release,
+so no transfer is accepted meanwhile. Those cycles hand the reset profile to
+both datapaths, so the first ``STATUS`` read already shows it pending (or
+adopted, on a direction that was idle). Both datapaths keep running. Codewords in flight keep their
 profiles, and each direction adopts the reset profile at its next codeword
 boundary as if it had been committed at the release. Events released while the
 register block is in reset are not counted.

@@ -106,8 +106,6 @@ def test_large_profile_latency():
     run("large", "top_profiles", "commit_latency_phases")
 
 
-@pytest.mark.xfail(reason="STATUS shows no pending profile in the first cycle after presetn, where the model "
-                          "shows the reset profile pending", strict=True)
 def test_large_status_after_presetn():
     run("large", "top_profiles", "status_after_presetn")
 

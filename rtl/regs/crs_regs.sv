@@ -78,6 +78,7 @@ module crs_regs
   localparam logic [APB_ADDR_W-1:0] AddrCntClear = 14'h04C;
 
   localparam logic [15:0] IdMagic = 16'hC5EC;
+  localparam logic [1:0] ReadyWait = 2'd2;
   localparam int unsigned NMin = CW_MIN_CYCLES * BEAT_SYMS;
 
   // counters, in address order
@@ -178,6 +179,7 @@ module crs_regs
   // verilator lint_on CMPCONST
 
   logic                                       apb_pready_q;
+  logic          [           1:0]             ready_wait_q;
   logic                                       apb_access;
   logic                                       bank_access;
   logic          [           1:0]             hbank_hold;
@@ -240,13 +242,17 @@ module crs_regs
   // verilator lint_on UNUSEDSIGNAL
 
   // ready after reset
-  // Transfers are held off until the edge that also releases rst_edge_n,
-  // because a commit taken earlier would be lost in the datapath-side flops.
+  // Transfers are held off for three cycles after the release. The first edge
+  // also releases rst_edge_n and sends the reset profile to both datapaths, and
+  // the two after it let their pending flags reach STATUS, so the first access
+  // already reads the handoff.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ready_wait_q <= '0;
       apb_pready_q <= 1'b0;
     end else if (!apb_pready_q) begin
-      apb_pready_q <= 1'b1;
+      ready_wait_q <= ready_wait_q + 2'd1;
+      apb_pready_q <= (ready_wait_q == ReadyWait);
     end
   end
 

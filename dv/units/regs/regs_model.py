@@ -20,6 +20,9 @@ CNT_FRAMING = 0x044
 CNT_OVERRUN = 0x048
 CNT_CLEAR = 0x04C
 
+# pready rises this many edges after the first one out of reset
+READY_WAIT = 2
+
 COUNTERS = [CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN]
 MAPPED = ([ID, BUILD, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE] + COUNTERS
           + [CNT_CLEAR])
@@ -203,6 +206,7 @@ class RegsModel:
 
     def reset_apb_domain(self):
         self.pready = 0
+        self.ready_wait = 0
         self.shadow = self.reset_prof
         self.cnt = [0] * len(COUNTERS)
         self.irq_status = 0
@@ -298,7 +302,10 @@ class RegsModel:
 
         # apb-side flops
         if s.rst_n:
-            self.pready = 1
+            # ready three edges after the release
+            if not self.pready:
+                self.pready = int(self.ready_wait == READY_WAIT)
+                self.ready_wait += 1
             self.shadow = shadow
             for i, amount in enumerate(inc):
                 if (cnt_clear >> i) & 1:

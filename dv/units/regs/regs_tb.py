@@ -220,7 +220,8 @@ async def reset_values(dut):
     ready = next(r["cycle"] for r in hist if r["pready"])
     edge_released = next(r["cycle"] for r in hist if r["sample"].rst_edge_n)
     assert all(not r["pready"] for r in hist if not r["sample"].rst_n)
-    assert ready == released + 1 == edge_released
+    assert released + 1 == edge_released
+    assert ready == edge_released + rm.READY_WAIT
     assert tb.pulses(0, "front_commit") == [edge_released + 1]
     assert tb.pulses(0, "enc_commit") == [edge_released + 1]
     for r in hist:
@@ -517,7 +518,7 @@ async def presetn_mid_traffic(dut):
         lambda: tb.apb.read_nowait(rm.CNT_CW),
         lambda: tb.apb.read_nowait(0x1030, error_expected=True),
     ]
-    for op in stuck_ops:
+    for number, op in enumerate(stuck_ops):
         await tb.assert_reset()
         await tb.idle(2)
         op()
@@ -529,8 +530,10 @@ async def presetn_mid_traffic(dut):
         hist = tb.history[mark:]
         ready = next(r["cycle"] for r in hist if r["pready"])
         assert tb.history[ready]["access"], "stuck access not taken in the first ready cycle"
-        assert tb.pulses(mark, "front_commit") == [ready + 1]
-        assert tb.pulses(mark, "enc_commit") == [ready + 1]
+        # the reset profile goes out before ready, a stuck commit after it
+        pulses = [ready + 1 - rm.READY_WAIT] + ([ready + 1] if number == 1 else [])
+        assert tb.pulses(mark, "front_commit") == pulses
+        assert tb.pulses(mark, "enc_commit") == pulses
     assert await tb.read(rm.PROF_NK) == tb.reset_prof.nk_word()
 
     # pready low over every reset cycle
