@@ -60,7 +60,7 @@ passes fails the target, so the list stays current. The list is empty.
      - 256 entries (fixed), 4-bit descriptor tokens
      - prove, k = 2
      - pass
-     - 74 s
+     - 191 s
    * - A running context has taken fewer steps than its step limit, so it stops
        within the limit; it never makes more extensions than its own limit and
        requests one only below it
@@ -132,7 +132,9 @@ The harnesses constrain their free inputs as the surrounding units do.
        most one hard result and one merge for each allocation, a merge only
        after its allocation, and its hard result has left the hard-result FIFO
        before the entry is fetched, as the 128-cycle hard deadline ensures.
-       Each merge port holds one merge until it is answered.
+       Each merge port holds one merge until it is answered. The probe entry
+       is 0 in reset and then stays or moves up by one each cycle, as the
+       output stage drives it.
    * - ``crs_hdr_ctx``, ``crs_hdr_search``
      - The step limit is 1 to 760 and each extension limit at least 1, and
        both change only with a start.

@@ -403,6 +403,10 @@ module crs_soft_queue_fv
       if (tag_in_flight || tag_merged_q) assert (tag_merge_sent_q);
       if (tag_in_flight) assert (!tag_merged_q && (tag_live_q || tag_fetched_q));
       assert (!(soft_busy_q && soft_for_tag_q && hdr_busy_q && hdr_for_tag_q));
+      assert (dut.probe_far_q == dut.probe_base_q + QIDX_W'(3));
+      for (int unsigned slot = 0; slot < 3; slot++) begin
+        assert (dut.probe_live_q[slot] == dut.live_q[dut.probe_base_q+QIDX_W'(slot)]);
+      end
     end
   end
 
@@ -420,7 +424,9 @@ module crs_soft_queue_fv
       if (hdr_merge_valid) assume (!hdr_busy_q);
       if (fetch && fetch_next_q == tag_entry)
         assume (!tag_in_fifo && !(hard_valid && hard_entry == tag_entry));
+      assume (QIDX_W'(probe_entry - dut.probe_base_q) <= QIDX_W'(1));
     end else begin
+      assume (probe_entry == '0);
       assume (!alloc_req && !hard_valid && !soft_claim_valid && !hdr_claim_valid);
       assume (!soft_merge_valid && !hdr_merge_valid && !fetch);
     end
