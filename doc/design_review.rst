@@ -45,7 +45,10 @@ that was taken, and the test or run that now covers it.
      - A commit loads a pending register per direction and frees the shadow at
        once, each direction adopts at once while idle, a later commit replaces
        an unadopted one.
-     - ``test_top.py::test_large_commit_latency``
+     - ``test_top.py::test_large_commit_latency``,
+       ``test_large_profile_latency`` (transmit side idle, busy and held by
+       backpressure) and ``test_large_profile_switches`` (random commits on
+       both directions under full-rate traffic)
    * - Eight Fano contexts could not finish the limits that the bank check
        accepted, and equal best-path metrics were resolved by timing.
      - high
@@ -81,9 +84,13 @@ that was taken, and the test or run that now covers it.
      - Flops that cross between the reset domains are reset by a copy that
        asserts on a clock edge; codewords in flight keep their profile across
        ``presetn``.
-     - ``test_top.py::test_large_resets`` (``presetn`` in mid-traffic and in
-       the cycle of a codeword start); ``test_hbank.py`` (bank write in the
-       first cycle after ``presetn`` while a search runs, refused)
+     - ``test_top.py::test_large_resets`` and ``test_large_profile_presetn``
+       (``presetn`` in mid-traffic and in the cycle of a receive and a
+       transmit start, with and without a pending profile);
+       ``test_large_status_after_presetn`` (the first access after
+       ``presetn``); ``test_hbank.py`` (bank write in the first cycle after
+       ``presetn`` while a search runs, refused); the ``regs`` proof of
+       ``make formal``
    * - Corrections stored as row and slot need 26 bits each, so 21 of them
        overflow the descriptor.
      - low
