@@ -11,7 +11,8 @@ TOP := crs_rsfec_top
 LARGE_PARAMS := GF_M=10 BEAT_SYMS=48 N_MAX=1023 ETA_MAX=5 GF_POLY=1033 FCR=1 RESET_N=544 RESET_K=514
 SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=223
 
-.PHONY: all lint lint-large lint-small test elab elab-large elab-small header-target mutants synth venv clean
+.PHONY: all lint lint-large lint-small test elab elab-large elab-small header-target mutants synth pnr \
+  gates gates-netlist gates-reset gates-test venv clean
 
 all: lint elab test
 
@@ -42,6 +43,29 @@ test:
 
 synth:
 	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+# gate-level checks on the small build's netlist
+GATES_NETLIST := build/syn/results/asap7/crs_rsfec/crs_rsfec_top_small/1_2_yosys.v
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+gates: gates-reset gates-test
+
+gates-netlist:
+	$(MAKE) -C syn gates-synth
+
+gates-reset: gates-netlist
+	@test -n "$(CELL_MODELS)" || { echo "no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+	mkdir -p build/gates
+	iverilog -g2012 -o build/gates/reset_x.vvp -s crs_gates_reset_x dv/gates/reset_x.sv \
+	  $(GATES_NETLIST) $(CELL_MODELS) dv/models/fakeram7_256x256.sv
+	vvp -n build/gates/reset_x.vvp | tee build/gates/reset_x.log
+	grep -q '^PASS' build/gates/reset_x.log
+
+gates-test: gates-netlist
+	$(PYTHON) dv/gates/run_top.py $(GATES_NETLIST)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)

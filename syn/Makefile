@@ -4,6 +4,11 @@ SHELL := bash
 UNITS ?= crs_rx_front crs_syndrome crs_bm crs_chien_forney crs_delay_buffer crs_soft_queue \
   crs_rx_out crs_encoder crs_regs
 NUM_CORES ?= 4
+
+# layout, quick units first
+PNR_UNITS ?= crs_rx_front crs_syndrome crs_delay_buffer crs_rx_out crs_chien_forney crs_encoder \
+  crs_soft_queue
+PNR_CORES ?= 3
 WORK_HOME ?= $(abspath $(CURDIR)/../build/syn)
 
 ifeq ($(strip $(FLOW_HOME)),)
@@ -19,7 +24,7 @@ ORFS = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Yosys's abc can hang on a long TMPDIR, so the system default is used.
 unexport TMPDIR
 
-.PHONY: synth summary clean $(addprefix unit-,$(UNITS))
+.PHONY: synth summary pnr pnr-summary gates-synth clean $(addprefix unit-,$(UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 
 synth: $(addprefix unit-,$(UNITS))
 	@$(MAKE) --no-print-directory summary
@@ -37,6 +42,34 @@ $(addprefix unit-,$(UNITS)): unit-%:
 # results table
 summary:
 	@./summary.sh $(WORK_HOME) $(UNITS) | tee $(WORK_HOME)/summary.txt
+
+# layout
+# Units are laid out one after another even under -j, because a routed unit
+# holds several GB.
+PNR = $(ORFS) LAYOUT=1 NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done
+	@$(MAKE) --no-print-directory pnr-summary
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@mkdir -p $(WORK_HOME)
+	@echo "pnr $*"
+	@$(PNR) DESIGN_NAME=$* clean_all > $(WORK_HOME)/$*_pnr.log 2>&1
+	@rm -f $(WORK_HOME)/reports/asap7/crs_rsfec/$*_pnr/pnr_summary.txt
+	@( $(PNR) DESIGN_NAME=$* finish && \
+	   $(PNR) DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=6_pnr_sta ) \
+	   >> $(WORK_HOME)/$*_pnr.log 2>&1 || echo "pnr $* failed, see $(WORK_HOME)/$*_pnr.log"
+
+pnr-summary:
+	@./pnr_summary.sh $(WORK_HOME) $(PNR_UNITS) | tee $(WORK_HOME)/pnr_summary.txt
+
+# small build of the whole block for the gate-level checks
+gates-synth:
+	@mkdir -p $(WORK_HOME)
+	@echo "synth crs_rsfec_top, small build"
+	@$(ORFS) DESIGN_NAME=crs_rsfec_top BUILD=small synth > $(WORK_HOME)/crs_rsfec_top_small.log 2>&1 || \
+	  { echo "synth of the small build failed, see $(WORK_HOME)/crs_rsfec_top_small.log"; exit 1; }
 
 clean:
 	rm -rf $(WORK_HOME)

@@ -4,7 +4,7 @@ REPO_DIR := $(abspath $(SYN_DIR)/..)
 export PLATFORM = asap7
 export DESIGN_NAME ?= crs_rsfec_top
 export DESIGN_NICKNAME = crs_rsfec
-export FLOW_VARIANT = $(DESIGN_NAME)
+export FLOW_VARIANT = $(DESIGN_NAME)$(if $(filter 1,$(LAYOUT)),_pnr)$(if $(filter small,$(BUILD)),_small)
 export WORK_HOME ?= $(REPO_DIR)/build/syn
 
 # sources
@@ -43,7 +43,27 @@ PARAMS_crs_chase = GF_M 10 BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_POLY 1033 FCR 1
 PARAMS_crs_chase_lanes = GF_M 10 BEAT_SYMS 48 ETA_MAX 5 GF_POLY 1033
 PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48
 PARAMS_crs_hdr_ctx =
+
+# layout, per top
+# A unit too large to lay out in one piece keeps its field and pipeline but
+# takes fewer symbols a beat. A top without an entry here is laid out at the
+# parameters above.
+PNR_PARAMS_crs_rx_front = GF_M 10 BEAT_SYMS 16 N_MAX 1023
+PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4
+PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 32 GF_POLY 1033 FCR 1 CTX_W 57
+PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1
+PNR_PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 8 N_MAX 1023 GF_POLY 1033 FCR 1
+
+# small build of the top, for the gate-level checks
+SMALL_PARAMS_crs_rsfec_top = GF_M 8 BEAT_SYMS 16 N_MAX 255 ETA_MAX 4 GF_POLY 285 FCR 1 RESET_N 255 RESET_K 223
+
+ifeq ($(BUILD),small)
+export VERILOG_TOP_PARAMS = $(SMALL_PARAMS_$(DESIGN_NAME))
+else ifeq ($(LAYOUT),1)
+export VERILOG_TOP_PARAMS = $(or $(PNR_PARAMS_$(DESIGN_NAME)),$(PARAMS_$(DESIGN_NAME)))
+else
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DESIGN_NAME))
+endif
 
 # memory macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
@@ -56,6 +76,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
 
 # The platform adder map is cleared because it instantiates half-adder
 # cells that the platform lists as dont_use.

@@ -1,0 +1,40 @@
+"""Run one top-level cocotb case on the small build's synthesized netlist."""
+
+import argparse
+import os
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parent
+TESTS = DV / "tests"
+
+# cocotb hands this process's sys.path to the simulator
+for path in (DV / "model", DV, TESTS):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+from common import runner  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist", type=Path)
+    parser.add_argument("--module", default="top_tx")
+    parser.add_argument("--testcase", default="loopback")
+    args = parser.parse_args()
+
+    cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(cells.glob("asap7sc7p5t_*.v"))
+    if not args.netlist.is_file() or not models:
+        sys.exit(f"missing netlist {args.netlist} or cell models in {cells}")
+    sources = [args.netlist.resolve(), *models, DV / "models" / "fakeram7_256x256.sv"]
+
+    # the cell models' specify blocks carry no function, so their warnings are dropped
+    runner.run("crs_rsfec_top", args.module, TESTS, sources, "gates_small", testcase=args.testcase,
+               extra_env={"CRS_BUILD": "small", "COCOTB_REWRITE_ASSERTION_FILES": "top_*.py"},
+               build_args=["-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"])
+
+
+if __name__ == "__main__":
+    main()
