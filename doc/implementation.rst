@@ -252,6 +252,205 @@ so it is the first path to check after placement. The worst path of
 ``crs_regs`` now starts at the counter event input, and its worst
 register-to-register path is the first stage of the bank check.
 
+Layout
+------
+
+Each unit is placed and routed on its own with the flow's stock steps, from
+the same ``syn/config.mk`` and ``syn/crs_rsfec.sdc`` as synthesis. A unit that
+maps to more than about 30,000 cells at its large-build parameters is laid out
+with fewer symbols a beat. The field, the code limits and the pipeline stay as
+in the large build, so every register stage and every path that does not
+widen with the beat is laid out as in the block. Paths that grow with the beat
+(XOR trees over the symbols of a beat, the beat-wide multiplexers) are shorter
+than in the block, so their slack is an upper bound.
+
+Layout runs
+~~~~~~~~~~~
+
+``make pnr`` calls ``make -C syn pnr``, which lays out the units of
+``PNR_UNITS`` one after another and then prints the results table, also
+written to ``build/syn/pnr_summary.txt``. One unit is run with its own target,
+for example ``make -C syn pnr-crs_rx_out``. A unit runs in its own flow variant
+(``<unit>_pnr``) from synthesis to the final report and then runs
+``syn/pnr_sta.tcl``. The log of a unit is ``build/syn/<unit>_pnr.log``.
+
+Units run one at a time even under ``-j``, because detailed routing of a unit
+of 15,000 cells peaks near 5 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``syn/pnr_sta.tcl``
+     - setup, hold, recovery and removal at both corners on the routed design,
+       and the flow's check that every net is routed
+   * - ``syn/pnr_summary.sh``
+     - the layout results table
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40 %
+     - the die of a small unit is set by its pin count as much as by its
+       cells, and a looser core leaves room for the hold buffers that every
+       input and output path needs
+   * - ``PLACE_DENSITY``
+     - 0.60 (platform default)
+     - stated in the configuration so that a change is deliberate
+   * - ``NUM_CORES``
+     - 3 (``PNR_CORES``)
+     - the runs share the machine with other jobs
+   * - ``VERILOG_TOP_PARAMS``
+     - ``PNR_PARAMS_<unit>`` when set, otherwise the synthesis parameters
+     - fewer symbols a beat for the large units, see below
+
+.. list-table:: Layout parameters
+   :header-rows: 1
+
+   * - Unit
+     - Overrides
+   * - ``crs_rx_front``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``N_MAX`` 1023
+   * - ``crs_syndrome``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 32, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``CTX_W`` 57
+   * - ``crs_rx_out``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4
+   * - ``crs_chien_forney``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
+   * - ``crs_encoder``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
+   * - ``crs_delay_buffer``, ``crs_soft_queue``
+     - as for synthesis (full size)
+
+Sign-off checks
+~~~~~~~~~~~~~~~
+
+``syn/pnr_sta.tcl`` loads the final database with the parasitics that the flow
+extracts after routing, propagates the clock and reports each of the WC and BC
+corners for setup and hold. Recovery and removal are turned on here, because
+the reset nets are buffered by then, and they count with setup and hold. The
+input and output delays are those of the synthesis constraints, a maximum and
+a minimum on every port.
+
+A unit passes when all of the following hold:
+
+* the worst setup and hold slack at both corners is zero or more, and no
+  endpoint fails,
+* the detailed router reports no DRC violation
+  (``detailedroute__route__drc_errors`` in the flow's route metrics),
+* the flow's ``design_is_routed`` check finds every net routed.
+
+``syn/pnr_summary.sh`` reads only files that the flow and ``syn/pnr_sta.tcl``
+write. It fails for a unit when its summary, a corner, a check or a metric is
+missing or a line does not parse, and a missing figure is never taken as
+zero. ``make pnr`` fails when any unit fails or was not run.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below are from ``make pnr`` runs of single units
+(``make -C syn pnr-<unit>``). No unit has completed a layout yet, so the
+sign-off table of ``syn/pnr_summary.sh`` has no passing row, and ``make pnr``
+fails.
+
+.. list-table:: Layout runs
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Result
+   * - ``crs_rx_front``
+     - ``BEAT_SYMS`` 16
+     - 10,839 after synthesis, 14,949 after clock tree synthesis (1,646 of
+       them hold buffers on input and output paths)
+     - Stopped in detailed routing by the machine's out-of-memory killer at
+       4.6 GB, after 57 minutes in the route step. Its first iteration left
+       2,624 violations for the later iterations. After global routing the
+       flow reported a worst setup slack of +1,195 ps and a worst hold slack of
+       +13.5 ps over both corners, with estimated parasitics.
+   * - ``crs_rx_front``
+     - ``BEAT_SYMS`` 16
+     - as above
+     - Route step restarted from the global routing result of the first
+       attempt. It had not finished when these results were recorded.
+
+The time of a run is set by the shared machine. On the first attempt of
+``crs_rx_front``, with a load of about 30 on 8 cores, synthesis to the end of
+clock tree synthesis took 13 minutes, and pin access took 23 minutes in
+global routing and again about 15 minutes in detailed routing, so a unit of
+11,000 cells needs about 100 minutes.
+
+.. list-table:: Units not laid out
+   :header-rows: 1
+
+   * - Unit
+     - Reason
+   * - ``crs_syndrome`` (``BEAT_SYMS`` 4, 23,905 cells),
+       ``crs_rx_out`` (``BEAT_SYMS`` 4, 12,276 cells),
+       ``crs_delay_buffer`` (full size, 11,576 cells and 8 macros),
+       ``crs_chien_forney``, ``crs_encoder``, ``crs_soft_queue``
+       (full size, 30,394 cells)
+     - not run for lack of time, because runs go one at a time and the first
+       unit had not finished (the cell counts of the two reduced units are from
+       the flow's ``synth`` target with ``LAYOUT=1``, the rest from
+       ``make synth``)
+   * - ``crs_bm`` (97,619 cells)
+     - no beat parameter, so it cannot be reduced without changing its
+       solver, and it is three times the size of a run
+   * - ``crs_regs`` (141,672 cells)
+     - the two H banks (18,432 flops) do not depend on the beat width, so a
+       reduced build is no smaller
+   * - ``crs_lrs_select``, ``crs_chase``, ``crs_chase_lanes``,
+       ``crs_hdr_dec``
+     - no synthesis figures of the unit as a whole yet
+
+Gate-level checks
+-----------------
+
+The gate-level checks run on the small build of ``crs_rsfec_top``
+(``GF_M`` 8, ``BEAT_SYMS`` 16, ``N_MAX`` 255, ``ETA_MAX`` 4, ``GF_POLY`` 285,
+``FCR`` 1, reset profile 255/223), synthesized by ``make -C syn gates-synth``
+with the same flow and configuration as the units, hierarchy kept as for the
+large block. The netlist is read with the ASAP7 cell models of the platform
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the behavioural model of
+``fakeram7_256x256`` in ``dv/models``. Neither target runs in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Check
+   * - ``make gates-reset``
+     - Icarus Verilog 13
+     - From an all-X start, both resets held for 8 cycles with every input
+       idle, then for 256 cycles from the 8th cycle after the release, every
+       control output (``s_axis_rx_tready``, ``m_axis_rx_tvalid``,
+       ``s_axis_tx_tready``, ``m_axis_tx_tvalid``, ``apb_pready``,
+       ``apb_pslverr``, ``irq``) must be 0 or 1.
+   * - ``make gates-test``
+     - Verilator 5.052
+     - the ``loopback`` case of the top-level transmit tests on the netlist, with
+       the small build's model and checks
+   * - ``make gates``
+     - both
+     - both of the above
+
+Note that the flow drops the initial value of a register silently, so a flop
+without a reset starts from X in Icarus and from a random value in Verilator.
+The X check therefore finds any control output that depends on a register
+without a reset.
+
 Open items
 ----------
 

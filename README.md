@@ -71,6 +71,8 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
 | `make synth` | synthesis and timing of each unit on ASAP7 (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | placement, routing and sign-off timing of each unit on ASAP7, one unit at a time (outside CI, needs `FLOW_HOME`) |
+| `make gates` | the small build's netlist from reset out of X in Icarus (`make gates-reset`) and one top-level cocotb case in Verilator (`make gates-test`) (outside CI, needs `FLOW_HOME`) |
 
 ## Measured results
 
