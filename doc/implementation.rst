@@ -151,8 +151,8 @@ the whole block only. A unit's ``rst_n`` and ``rst_edge_n`` come from the
 synchronizer flops in the block and stay timed. There are no other exceptions.
 
 Before placement only data pins are checked. The reset nets have no buffers
-yet, so ``syn/sta.tcl`` turns off recovery and removal checks, which are left
-for the placed design.
+yet, so ``syn/sta.tcl`` turns off recovery and removal checks.
+``syn/pnr_sta.tcl`` checks them on the routed design.
 
 Results
 -------
@@ -357,38 +357,53 @@ zero. ``make pnr`` fails when any unit fails or was not run.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below are from ``make pnr`` runs of single units
-(``make -C syn pnr-<unit>``). No unit has completed a layout yet, so the
-sign-off table of ``syn/pnr_summary.sh`` has no passing row, and ``make pnr``
-fails.
+``crs_rx_front`` is the only unit laid out so far, and it passes. Slack is
+from ``syn/pnr_sta.tcl`` on the routed design with extracted parasitics, and
+the other figures are the flow's final metrics, all from
+``make -C syn pnr-crs_rx_front`` and the table of ``syn/pnr_summary.sh``.
 
-.. list-table:: Layout runs
+.. list-table:: Results of ``make pnr``
    :header-rows: 1
 
-   * - Unit
-     - Parameters
-     - Cells
-     - Result
-   * - ``crs_rx_front``
-     - ``BEAT_SYMS`` 16
-     - 10,839 after synthesis, 14,949 after clock tree synthesis (1,646 of
-       them hold buffers on input and output paths)
-     - Stopped in detailed routing by the machine's out-of-memory killer at
-       4.6 GB, after 57 minutes in the route step. Its first iteration left
-       2,624 violations for the later iterations. After global routing the
-       flow reported a worst setup slack of +1,195 ps and a worst hold slack of
-       +13.5 ps over both corners, with estimated parasitics.
-   * - ``crs_rx_front``
-     - ``BEAT_SYMS`` 16
-     - as above
-     - Route step restarted from the global routing result of the first
-       attempt. It had not finished when these results were recorded.
+   * - Figure
+     - ``crs_rx_front``
+   * - Parameters
+     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``N_MAX`` 1023
+   * - Cells after synthesis
+     - 10,839
+   * - Standard cells after routing
+     - 14,949, of which 1,646 are hold buffers on input and output paths
+   * - Core area, utilization
+     - 4,455 µm², 47 %
+   * - Setup slack, WC / BC
+     - +1,234 ps / +1,468 ps
+   * - Hold slack, WC / BC
+     - +28 ps / +23 ps
+   * - Failing endpoints
+     - 0
+   * - Detailed router DRC violations
+     - 0
+   * - Unrouted nets
+     - none (``design_is_routed``)
+   * - Wire length
+     - 46,447 µm
+   * - Peak memory
+     - 5.8 GB, in detailed routing with 3 threads
 
-The time of a run is set by the shared machine. On the first attempt of
-``crs_rx_front``, with a load of about 30 on 8 cores, synthesis to the end of
-clock tree synthesis took 13 minutes, and pin access took 23 minutes in
-global routing and again about 15 minutes in detailed routing, so a unit of
-11,000 cells needs about 100 minutes.
+The worst setup path runs from ``accept_s2`` to ``conf_s3[24]`` at the WC
+corner, and the worst recovery path from ``rst_n`` to the ``front_rx_marks_q``
+flops has +1,364 ps. The worst hold paths at both corners run from inputs
+(``s_axis_rx_tvalid``, ``s_axis_rx_tdata``) to the first stage, and they are
+held by the hold buffers that clock tree synthesis inserted against the
+104 ps minimum input delay.
+
+The first attempt was stopped in detailed routing by the machine's
+out-of-memory killer (at 4.6 GB, while other jobs held most of the 24 GB).
+The route step was then restarted from the global routing result of that
+attempt, and the figures above are from the restarted step. The logged flow
+steps took 104 minutes on a machine loaded to about 30 on 8 cores, of which
+pin access took 23 minutes in global routing and again about 15 minutes in
+detailed routing. The stopped attempt took another 57 minutes.
 
 .. list-table:: Units not laid out
    :header-rows: 1
@@ -400,8 +415,9 @@ global routing and again about 15 minutes in detailed routing, so a unit of
        ``crs_delay_buffer`` (full size, 11,576 cells and 8 macros),
        ``crs_chien_forney``, ``crs_encoder``, ``crs_soft_queue``
        (full size, 30,394 cells)
-     - not run for lack of time, because runs go one at a time and the first
-       unit had not finished (the cell counts of the two reduced units are from
+     - not run for lack of time, because runs go one at a time and a unit of
+       this size takes one and a half to two hours on the shared machine (the
+       cell counts of the two reduced units are from
        the flow's ``synth`` target with ``LAYOUT=1``, the rest from
        ``make synth``)
    * - ``crs_bm`` (97,619 cells)
@@ -451,6 +467,14 @@ without a reset starts from X in Icarus and from a random value in Verilator.
 The X check therefore finds any control output that depends on a register
 without a reset.
 
+Neither gate-level check has been run. ``make -C syn gates-synth`` was
+started on the small build and was still in ABC mapping, module by module,
+after three hours on the shared machine, because every instance of a kept
+module (each of the ten ``crs_bm`` solvers, for example) is mapped on its own.
+``dv/gates/reset_x.sv`` was only checked against a port-compatible stand-in
+for the netlist, where it passes on known outputs and fails on an X, and
+``dv/gates/run_top.py`` has not been run.
+
 Open items
 ----------
 
@@ -469,15 +493,14 @@ Fano contexts reads its own column of H in every cycle.
 Limits of these results
 -----------------------
 
-Only synthesis and static timing after synthesis were run. There is no
-floorplan, placement, clock tree or routing, so the slacks have no wire delay,
-no clock skew and no buffering of high-fanout nets, and hold, recovery and
-removal were not checked. Only the WC corner was reported, although both
-corners are loaded.
+Synthesis slack has no wire delay, no clock skew and no buffering of
+high-fanout nets, and only the WC corner is reported after synthesis. The
+layout figures include all of these, at both corners, but only for
+``crs_rx_front`` at 16 symbols a beat. Every other unit has synthesis figures
+only.
 
 The whole block (``crs_rsfec_top``) was not synthesized. It stops at the
 memory check on the Chase engine's queues, and an earlier run of the block with
 the check raised to 20,000 bits was stopped after 46 minutes, still in ABC
 mapping, with about 4.4 GB in use, so no figure is given for it. The plan
-expects about a million cells, so layout (``make pnr``) will run at reduced
-size or unit by unit.
+expects about a million cells, so it is laid out unit by unit.

@@ -17,8 +17,8 @@ foreach corner $::env(CORNERS) {
     set path_ends [find_timing_paths -path_delay $range -corner $corner \
       -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
     puts $summary [format "%s %s ws %.0f tns %.0f fails %d" $corner $check \
-      [sta::time_sta_ui [sta::worst_slack -corner $corner -$range]] \
-      [sta::time_sta_ui [sta::total_negative_slack -corner $corner -$range]] \
+      [sta::worst_slack -corner $corner -$range] \
+      [sta::total_negative_slack -corner $corner -$range] \
       [llength $path_ends]]
     report_checks -path_delay $range -corner $corner -group_path_count 5 \
       -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $paths

@@ -86,6 +86,7 @@ pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 24 killed, 1 proved equivalent by eqy, 2 waived, 3 surviving (known issues) | `make mutants` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +409 ps (`crs_regs`) | `make synth` |
+| `crs_rx_front` laid out at 16 symbols a beat (10,839 cells after synthesis, 14,949 after routing) | no negative setup or hold slack at WC and BC, no DRC, every net routed | setup +1,234 ps (WC) and +1,468 ps (BC), hold +28 ps (WC) and +23 ps (BC), 0 DRC violations, all nets routed | `make pnr` (`make -C syn pnr-crs_rx_front`) |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
 `dv/mutants/mutants.tsv`, with the equivalence proof in `dv/mutants/proved.tsv`,
@@ -97,7 +98,13 @@ the waivers in `dv/mutants/waived.tsv` and the open survivors in
 - The whole block has not been synthesized. `crs_chase` stops at the flow's
   memory check on two waiting queues held in `crs_ram_tp`, which has no macro
   view, and `crs_chase_lanes` and `crs_hdr_dec` have not been synthesized.
-  No layout (`make pnr`) and no gate-level check have been run.
+- Only `crs_rx_front` has been laid out (`make pnr`). The other units have not
+  been run, because a unit of 10,000 to 25,000 cells takes one and a half to
+  two hours on the shared machine, and `crs_bm` and `crs_regs` cannot be
+  reduced below about 100,000 cells by the beat width. `make pnr` fails until
+  every unit of `PNR_UNITS` passes.
+- No gate-level check (`make gates`) has been run. The gate-level checks use
+  the small build of the whole block, and its synthesis had not finished.
 - Coverage (`make coverage`) and formal (`make formal`) targets are not built
   yet, although every unit now runs at the top level.
 - Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
