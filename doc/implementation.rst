@@ -275,7 +275,7 @@ for example ``make -C syn pnr-crs_rx_out``. A unit runs in its own flow variant
 ``syn/pnr_sta.tcl``. The log of a unit is ``build/syn/<unit>_pnr.log``.
 
 Units run one at a time even under ``-j``, because detailed routing of a unit
-of 15,000 cells peaks near 5 GB.
+of 15,000 cells peaks near 6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -391,11 +391,12 @@ the other figures are the flow's final metrics, all from
      - 5.8 GB, in detailed routing with 3 threads
 
 The worst setup path runs from ``accept_s2`` to ``conf_s3[24]`` at the WC
-corner, and the worst recovery path from ``rst_n`` to the ``front_rx_marks_q``
-flops has +1,364 ps. The worst hold paths at both corners run from inputs
-(``s_axis_rx_tvalid``, ``s_axis_rx_tdata``) to the first stage, and they are
-held by the hold buffers that clock tree synthesis inserted against the
-104 ps minimum input delay.
+corner, and the worst recovery path, from ``rst_n`` to the
+``front_rx_marks_q`` flops, has +1,364 ps. The worst hold path at the WC
+corner runs from ``s_axis_rx_tvalid`` to ``level_s1`` (+28 ps), and at the BC
+corner from ``marks_s3`` to ``front_rx_marks_q`` (+23 ps). The worst removal
+slack is +40 ps (WC) and +56 ps (BC), from ``rst_n`` through the hold buffers
+that clock tree synthesis inserted against the 104 ps minimum input delay.
 
 The first attempt was stopped in detailed routing by the machine's
 out-of-memory killer (at 4.6 GB, while other jobs held most of the 24 GB).
