@@ -86,6 +86,8 @@ a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goa
 | `make mutant-proofs` | reruns the equivalence proofs of `dv/mutants/proved.tsv` with eqy or SBY (outside CI) |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
 | `make synth` | synthesis and timing of each unit on ASAP7 (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | placement, routing and sign-off timing of each unit on ASAP7, one unit at a time (outside CI, needs `FLOW_HOME`) |
+| `make gates` | the small build's netlist from reset out of X in Icarus (`make gates-reset`) and one top-level cocotb case in Verilator (`make gates-test`) (outside CI, needs `FLOW_HOME`) |
 
 ## Measured results
 
@@ -103,6 +105,7 @@ a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goa
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | not yet measured over a complete run | `make coverage` |
 | cover points of the bound checkers | each hit at least once | not yet measured over a complete run | `make coverage` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +259 ps (`crs_hdr_ctx`) | `make synth` |
+| `crs_rx_front` laid out at 16 symbols a beat (10,839 cells after synthesis, 14,949 after routing) | no negative setup or hold slack at WC and BC, no DRC, every net routed | setup +1,234 ps (WC) and +1,468 ps (BC), hold +28 ps (WC) and +23 ps (BC), 0 DRC violations, all nets routed | `make pnr` (`make -C syn pnr-crs_rx_front`) |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
 `dv/mutants/mutants.tsv`, with the equivalence proofs in `dv/mutants/proved.tsv`
@@ -133,6 +136,26 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   the goal, and 11 of the 12 cover points were hit. `cp_reset_full_queue` is
   not hit by the Chase unit bench and is expected from the top-level Chase test
   `reset_queue`.
+- Only `crs_rx_front` has been laid out (`make pnr`). The other units have not
+  been run, because a unit of 10,000 to 25,000 cells takes one and a half to
+  two hours on the shared machine, and `crs_bm` and `crs_regs` cannot be
+  reduced below about 100,000 cells by the beat width. `make pnr` fails until
+  every unit of `PNR_UNITS` passes.
+- No gate-level check (`make gates`) has been run. The gate-level checks use
+  the small build of the whole block, and its synthesis had not finished.
+- Coverage (`make coverage`) and formal (`make formal`) targets are not built
+  yet, although every unit now runs at the top level.
+- Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
+  reset in the middle of soft work in the Chase bench, and the re-syndrome
+  check (M28) cannot fail behind a correct winner search, so it needs an
+  equivalence proof. They are listed in `dv/mutants/open.tsv`.
+- The fourth target is measured with the transmit side idle only
+  (`test_large_commit_latency`); commits with the transmit side busy or held
+  by backpressure are covered in the encoder's unit bench, not at the top
+  level.
+- A soft-decode timeout is checked only for the fifth failure of a burst
+  (all four contexts busy); a result that misses its lock is not provoked at
+  the top level.
 - Counter saturation is tested only in the register-block bench, by preloading
   a counter.
 - `bash .ci/run` took about three quarters of an hour on eight cores before the
