@@ -25,14 +25,15 @@ export SYNTH_ARGS = -noabc
 # kept the hierarchy was still mapping after 80 minutes.
 include $(SYN_DIR)/units.mk
 export BLOCK_UNITS
-ifeq ($(DESIGN_NAME),crs_rsfec_top)
+ifeq ($(DESIGN_NAME)-$(BUILD),crs_rsfec_top-)
 export SYNTH_BLACKBOXES = $(BLOCK_UNITS)
 endif
 
-# The two largest units keep every module above the size below as its own
-# netlist, so that mapping works on one lane or context at a time. A flat run
-# of the Chase engine was still mapping after 110 minutes.
-ifneq ($(filter crs_chase crs_hdr_dec,$(DESIGN_NAME)),)
+# The two largest units, and the small build's top for the gate-level checks,
+# keep every module above the size below as its own netlist, so that mapping
+# works on one lane or context at a time. A flat run of the Chase engine was
+# still mapping after 110 minutes.
+ifneq ($(filter crs_chase crs_hdr_dec crs_rsfec_top-small,$(DESIGN_NAME) $(DESIGN_NAME)-$(BUILD)),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
 endif
