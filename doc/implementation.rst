@@ -3,30 +3,42 @@ Implementation
 
 The large build is synthesized for the ASAP7 PDK at 480 MHz (a 2,083 ps
 period) with OpenROAD-flow-scripts. Yosys reads the RTL through its slang
-frontend, flattens each top and maps it to the RVT standard cells of the slow
-corner, and OpenSTA then checks setup at the WC corner on the mapped netlist.
-Because the whole block is expected near a million cells, every unit of
-``rtl/crs_rsfec.f`` is synthesized as its own top from the same configuration
-and constraints, with the parameter values that ``crs_rsfec_top`` gives it in
-the large build.
+frontend and maps it to the RVT standard cells of the slow corner, and OpenSTA
+then checks setup at the WC corner on the mapped netlist.
+
+The whole block is synthesized bottom up. Each of the twelve units that
+``crs_rsfec_top`` instantiates is synthesized as its own top, with the
+parameter values that the top gives it in the large build. The top is then
+synthesized with those units as black boxes, which leaves only the reset
+synchronizers and the glue, and ``syn/block_sta.tcl`` links the glue with the
+twelve unit netlists into one design and times it with the same constraints.
+Paths between units are therefore timed in the linked block, but no logic is
+optimized across a unit boundary. A flat run of the block did not finish
+technology mapping in 46 minutes, and a run that kept the hierarchy was still
+mapping after 80 minutes, because every instance of a module is mapped on its
+own. ``crs_chase`` and ``crs_hdr_dec`` keep their large sub-modules (lanes and
+contexts) as separate netlists inside their own run for the same reason.
 
 Running
 -------
 
 ``make synth`` calls ``make -C syn synth``, which needs ``FLOW_HOME`` set to the
-``flow`` directory of OpenROAD-flow-scripts. The units are chosen with
-``UNITS``, for example:
+``flow`` directory of OpenROAD-flow-scripts. It synthesizes every unit of
+``BLOCK_UNITS`` (``syn/units.mk``), then links and times the block, and prints
+a table of all units and the block, also written to ``build/syn/summary.txt``.
+Units are independent, so ``-j`` runs them side by side. Chosen units alone,
+including sub-modules, are run with the ``units`` target, and the block link
+alone over unit netlists already built with the ``link`` target:
 
 .. code-block:: text
 
-   make -C syn synth UNITS="crs_syndrome crs_bm"
+   make -C syn -j4 units UNITS="crs_syndrome crs_hdr_ctx"
+   make -C syn link
 
 Each unit runs the flow's ``synth`` target and then ``syn/sta.tcl`` on the
-result, and a table of all chosen units is printed at the end and written to
-``build/syn/summary.txt``. Units are independent, so ``-j`` runs them side by
-side. Every flow output stays under ``build/syn``, with one flow variant per
-unit, and the log of a unit is ``build/syn/<unit>.log``. ``UNITS=crs_rsfec_top``
-synthesizes the whole block. The run ends with an error when any unit failed.
+result. Every flow output stays under ``build/syn``, with one flow variant per
+top, and the log of a top is ``build/syn/<top>.log``. The run ends with an
+error when any unit failed.
 
 .. list-table::
    :header-rows: 1
@@ -34,13 +46,18 @@ synthesizes the whole block. The run ends with an error when any unit failed.
    * - File
      - Contents
    * - ``syn/config.mk``
-     - flow configuration, the parameters of each unit
+     - flow configuration, the parameters of each top
+   * - ``syn/units.mk``
+     - the units of the block
    * - ``syn/crs_rsfec.sdc``
      - constraints for the block and for every unit
    * - ``syn/sta.tcl``
      - setup reports at the WC corner after synthesis
+   * - ``syn/block_sta.tcl``
+     - the link of the block from the unit netlists, its cell count and area,
+       then ``syn/sta.tcl``
    * - ``syn/Makefile``, ``syn/summary.sh``
-     - unit runs and the results table
+     - unit and block runs and the results table
 
 Flow settings
 -------------

@@ -666,7 +666,7 @@ survive ``rst_n``.
 
 ``presetn`` resets the register block alone. The shadow profile returns to the
 reset profile, counters and interrupt status clear, and ``apb_pready`` is low
-from the assertion until the third rising edge of ``clk`` after the release,
+from the assertion until the fourth rising edge of ``clk`` after the release,
 so no transfer is accepted meanwhile. Those cycles hand the reset profile to
 both datapaths, so the first ``STATUS`` read already shows it pending (or
 adopted, on a direction that was idle). Both datapaths keep running. Codewords in flight keep their

@@ -78,7 +78,7 @@ module crs_regs
   localparam logic [APB_ADDR_W-1:0] AddrCntClear = 14'h04C;
 
   localparam logic [15:0] IdMagic = 16'hC5EC;
-  localparam logic [1:0] ReadyWait = 2'd2;
+  localparam logic [1:0] ReadyWait = 2'd3;
   localparam int unsigned NMin = CW_MIN_CYCLES * BEAT_SYMS;
 
   // counters, in address order
@@ -242,10 +242,10 @@ module crs_regs
   // verilator lint_on UNUSEDSIGNAL
 
   // ready after reset
-  // Transfers are held off for three cycles after the release. The first edge
-  // also releases rst_edge_n and sends the reset profile to both datapaths, and
-  // the two after it let their pending flags reach STATUS, so the first access
-  // already reads the handoff.
+  // Transfers are held off for four cycles after the release. The first edge
+  // also releases rst_edge_n, the second sends the reset profile to both
+  // datapaths, and the two after it let their pending flags reach STATUS, so
+  // the first access already reads the handoff.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_wait_q <= '0;

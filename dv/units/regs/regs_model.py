@@ -21,7 +21,7 @@ CNT_OVERRUN = 0x048
 CNT_CLEAR = 0x04C
 
 # pready rises this many edges after the first one out of reset
-READY_WAIT = 2
+READY_WAIT = 3
 
 COUNTERS = [CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN]
 MAPPED = ([ID, BUILD, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE] + COUNTERS
@@ -302,7 +302,7 @@ class RegsModel:
 
         # apb-side flops
         if s.rst_n:
-            # ready three edges after the release
+            # ready four edges after the release
             if not self.pready:
                 self.pready = int(self.ready_wait == READY_WAIT)
                 self.ready_wait += 1
