@@ -182,13 +182,15 @@ yet, so ``syn/sta.tcl`` turns off recovery and removal checks.
 Results
 -------
 
-The figures below are from ``make synth``, one unit at a time. Cells and area
-are the Yosys statistics of the mapped netlist, macros included. Slack is the
-worst setup slack at the WC corner after synthesis, over all paths and over
-register-to-register paths alone. No wire parasitics exist before placement,
-so every slack is optimistic. Each unit took from half a minute
-(``crs_delay_buffer``) to 38 minutes (``crs_hdr_ctx``, on a heavily loaded
-machine) to synthesize, with at most 1 GB of memory.
+The figures below are from ``make synth`` runs of the current RTL, one unit at
+a time (the ``units`` target), except where the last column names an earlier
+run of RTL that has not changed since. Cells and area are the Yosys statistics
+of the mapped netlist, macros included. Slack is the worst setup slack at the
+WC corner after synthesis, over all paths and over register-to-register paths
+alone. No wire parasitics exist before placement, so every slack is
+optimistic. Run time and peak memory are those of the flow's synthesis steps,
+on a machine shared with other builds (load 20 to 40 on 8 cores), so the run
+times are long by a factor of two or more.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -199,113 +201,226 @@ machine) to synthesize, with at most 1 GB of memory.
      - Macros
      - Worst slack (ps)
      - Register to register (ps)
+     - Run time (s)
+     - Peak memory (MB)
    * - ``crs_rx_front``
      - 28,539
      - 4,732
      - 0
      - 1,382
      - 1,485
+     - @@
+     - @@
    * - ``crs_syndrome``
      - 100,832
      - 13,669
      - 0
      - 1,127
      - 1,386
+     - 2,021
+     - 497
    * - ``crs_bm``
      - 97,619
      - 12,203
      - 0
      - 1,338
      - 1,365
+     - 1,633
+     - 495
    * - ``crs_chien_forney``
      - 212,683
      - 28,219
      - 0
      - 1,037
      - 1,184
+     - 3,966
+     - 1,006
    * - ``crs_delay_buffer``
-     - 11,576
-     - 23,599
+     - @@
+     - @@
      - 8
-     - 1,141
-     - 1,627
+     - @@
+     - @@
+     - @@
+     - @@
    * - ``crs_soft_queue``
-     - 30,394
-     - 9,768
+     - 38,694
+     - 10,871
      - 2
-     - 753
-     - 1,294
+     - 925
+     - 1,195
+     - 169
+     - 377
    * - ``crs_rx_out``
-     - 70,264
-     - 9,525
+     - @@
+     - @@
      - 0
-     - 1,128
-     - 1,406
+     - @@
+     - @@
+     - @@
+     - @@
+   * - ``crs_lrs_select``
+     - 76,992
+     - 10,359
+     - 0
+     - 998
+     - 1,032
+     - 642
+     - 567
+   * - ``crs_chase``
+     - not finished
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - ``crs_hdr_dec``
+     - not finished
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
    * - ``crs_encoder``
-     - 165,813
-     - 35,687
+     - 167,258
+     - 35,779
      - 5
-     - 999
-     - 1,191
+     - 1,030
+     - 1,183
+     - 1,387
+     - 701
    * - ``crs_regs``
-     - 141,672
-     - 18,754
+     - @@
+     - @@
      - 0
-     - 409
-     - 461
-   * - ``crs_hdr_ctx``
+     - @@
+     - @@
+     - @@
+     - @@
+   * - ``crs_rsfec_top`` (linked block)
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+
+.. list-table:: Sub-modules synthesized alone (``make -C syn units``)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Area (µm²)
+     - Worst slack (ps)
+     - Register to register (ps)
+     - Run time (s)
+     - Peak memory (MB)
+   * - ``crs_hdr_ctx`` (one Fano context)
      - 62,454
      - 6,484
-     - 0
      - 259
      - 627
+     - 2,256
+     - 434
+   * - ``crs_chase_lane`` (one Chase lane)
+     - 16,610
+     - 2,530
+     - 978
+     - 1,274
+     - 731
+     - 317
 
-The first run found two misses, both fixed in the RTL, and the figures of
-``crs_encoder`` and ``crs_regs`` above are from the second run:
+``crs_chase`` and ``crs_hdr_dec`` keep their lanes and contexts as separate
+netlists, and Yosys maps every instance of a kept module on its own, so a run
+maps eight solver lanes or sixteen contexts one after another. Both runs were
+still in technology mapping after @@ minutes on the shared machine, so neither
+unit and therefore not the linked block has a figure. Their largest
+sub-modules were timed alone (second table): the context closes with 259 ps
+and the Chase lane with 978 ps to spare. The paths that only exist between
+those sub-modules, the extension grant across the 16 contexts and the winner
+search across the 8 lanes, are not timed yet.
 
-* ``crs_regs`` missed by 1,121 ps. The H-bank check summed and compared the 16
-  extension limits in the write cycle and drove ``apb_pslverr`` and the enables
-  of all 9,216 row flops of a bank. The check now runs in four register stages
-  from the stored descriptor, a control write that follows a descriptor write
-  waits until the check of the current contents is ready, and the row write
-  enable no longer depends on the check.
-* ``crs_encoder`` stopped at the flow's memory check. Its delay line was a
-  two-port array of 16,448 bits with no macro view, and a constant table of
-  Forney factors became a ROM of 10,240 bits. The delay line now uses
-  ``crs_ram_sp`` with two beats a word, written and read on alternate cycles,
-  and the table is split by t into parts of 2,560 bits.
+``crs_soft_queue`` is from its run after the probe change below. ``crs_regs``
+@@
 
-``crs_hdr_ctx``, one Fano context of the header decoder, missed by 1,705 ps in
-its first run (43,400 cells, 4,670 µm², register to register −1,454 ps). Both
-misses were fixed in the RTL, and the row above is from the run after the fix:
+Paths fixed in the RTL
+~~~~~~~~~~~~~~~~~~~~~~
 
-* The path update summed the 24 parity-bit metrics as a chain of adds in its
-  own cycle, then compared the sum with the stored metric and loaded the best
-  path. The sum is now formed in a balanced tree for the state that an
-  extension reaches and registered at the extension into depth K, so the update
-  cycle holds one add and two compares.
-* The move decision chose the window refill address, and a 384-to-1 read of the
-  word bits and of a column of all 24 H rows closed the cycle into the window
-  registers. A report to those registers on the first netlist gave −434 ps. The
-  window now holds depths l − 2 to l + 1, and two read ports addressed from the
-  registered depth fetch l + 2 and l − 3, so the decision only selects the new
-  contents. The second read port is most of the growth from 43,400 cells.
+Every path found by reading the RTL or by a report was checked in the timing
+reports, and each that missed was fixed in the RTL with the clock left at
+2,083 ps. There are no timing exceptions other than the false paths of the two
+reset ports.
 
-The worst path of ``crs_hdr_ctx`` now runs from the metric table input through
-the branch metric, the add and the threshold compare to ``ext_req_d``. The context alone does
-not cover the extension grant, which in ``crs_hdr_dec`` runs from the requests
-of all 16 contexts back into their move registers. The grant is now a prefix
-count of the requests against the room left under the global count instead of
-a chain of 13-bit increments. That loop is timed only in a run of
-``crs_hdr_dec``.
+.. list-table::
+   :header-rows: 1
 
-The worst path of ``crs_soft_queue`` is the combinational probe from
-``out_queue_probe_entry`` through the 256-entry live and start-row multiplexers
-to ``queue_out_probe_live``. In the block this path starts and ends at
-``probe_entry_q`` of ``crs_rx_out`` and adds up to about 1.1 ns before wires,
-so it is the first path to check after placement. The worst path of
-``crs_regs`` now starts at the counter event input, and its worst
-register-to-register path is the first stage of the bank check.
+   * - Unit and path
+     - Before
+     - Fix
+     - After
+   * - ``crs_regs``, the H-bank check summed and compared the 16 extension
+       limits in the write cycle and drove ``apb_pslverr`` and the enables of
+       all 9,216 row flops of a bank
+     - −1,121 ps
+     - the check runs in four register stages from the stored descriptor, and
+       a control write that follows a descriptor write waits for it
+     - +409 ps (worst path now the counter event input)
+   * - ``crs_encoder``, a two-port delay line of 16,448 bits and a 10,240-bit
+       constant table stopped at the flow's memory check
+     - no netlist
+     - the delay line uses ``crs_ram_sp`` with two beats a word, and the table
+       is split by t
+     - +1,030 ps
+   * - ``crs_chase``, two waiting queues in ``crs_ram_tp`` (16 × 377 and
+       16 × 168 bits) stopped at the flow's memory check
+     - no netlist
+     - ``crs_ram_tp`` keeps its words in a packed flop array with one write
+       enable each, so no memory is inferred (at this size flops cost less
+       than a register-file macro and need no second port)
+     - passes the memory check
+   * - ``crs_hdr_ctx``, the path update summed 24 parity metrics as a chain
+       of adds, then compared and loaded the best path in the same cycle
+     - −1,705 ps
+     - the sum is formed in a balanced tree for the state an extension
+       reaches and registered at the extension into depth K, so the update
+       cycle holds one add and two compares
+     - +259 ps
+   * - ``crs_hdr_ctx``, the move decision chose the window refill address,
+       and a 384-to-1 read of the word bits and of an H column closed the
+       cycle
+     - −434 ps (on the first netlist)
+     - the window holds depths l − 2 to l + 1, and two read ports addressed
+       from the registered depth fetch l + 2 and l − 3, so the decision only
+       selects the new contents (one move a cycle as before)
+     - within the +259 ps above
+   * - ``crs_hdr_search``, the extension grant was a chain of 16 13-bit
+       increments from all contexts back into their move registers
+     - not timed
+     - a prefix count of the requests against the room left under 4,096
+     - not timed (only in ``crs_hdr_dec``)
+   * - ``crs_soft_queue`` and ``crs_rx_out``, the probe answered through a
+       256-to-1 select of the live bits and start rows, from and back to
+       ``probe_entry_q`` of the output stage, about 1.1 ns before wires
+     - +750 ps in the unit, about 1.1 ns of logic in the block
+     - the live bit and start row of the probed entry and the two above it
+       are kept in flops that move with the probe, so the answer is a 2-to-1
+       choice between flops
+     - +925 ps
+   * - ``crs_ram_sp``, the unreset read flag of the macro branch
+     - control state without reset
+     - reset by ``rst_n``
+     - no timing change
+
+The worst path of ``crs_regs`` starts at the counter event input. One attempt
+to split the saturating add at the increment width was mapped back to one
+ripple chain by synthesis (+416 ps against +409 ps), so it was reverted. The
+path meets the clock and is left as it is.
+
+The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
+Fano contexts reads two columns of H in every cycle.
 
 Layout
 ------
@@ -531,21 +646,6 @@ module (each of the ten ``crs_bm`` solvers, for example) is mapped on its own.
 for the netlist, where it passes on known outputs and fails on an X, and
 ``dv/gates/run_top.py`` has not been run.
 
-Open items
-----------
-
-``crs_chase``, ``crs_lrs_select`` and ``crs_hdr_dec`` are not in the results
-table. ``crs_chase`` stops at the memory check on two waiting queues built on
-``crs_ram_tp`` (16 words of 377 bits and 16 of 168 bits), which has no macro
-view. Its sub-modules ``crs_chase_lane``, ``crs_chase_check``,
-``crs_chase_forney``, ``crs_chase_rows``, ``crs_chase_pre`` and
-``crs_chase_win`` were synthesized alone and meet the clock with at least
-964 ps of slack, and ``crs_lrs_select`` with 998 ps. ``crs_chase_lanes`` was not
-synthesized, and ``crs_hdr_dec`` has no figure yet.
-
-The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
-Fano contexts reads two columns of H in every cycle.
-
 Limits of these results
 -----------------------
 
@@ -555,8 +655,8 @@ layout figures include all of these, at both corners, but only for
 ``crs_rx_front`` at 16 symbols a beat. Every other unit has synthesis figures
 only.
 
-The whole block (``crs_rsfec_top``) was not synthesized. It stops at the
-memory check on the Chase engine's queues, and an earlier run of the block with
-the check raised to 20,000 bits was stopped after 46 minutes, still in ABC
-mapping, with about 4.4 GB in use, so no figure is given for it. The plan
-expects about a million cells, so it is laid out unit by unit.
+The linked block (``crs_rsfec_top``) has no figure yet, because
+``crs_chase`` and ``crs_hdr_dec`` did not finish. The bottom-up flow itself
+was run to the point of the unit netlists, and the top's glue run with black
+boxes was checked to elaborate with the twelve units as black boxes and no
+other cell.

@@ -171,3 +171,60 @@ header decoder; the commit pulses and profile hold of the register block; the
 profile of a codeword end in the front end; and the profile adoption of the
 encoder. The newest-profile rule of the front end and the extension count per
 cycle of the search are checked only by the proofs.
+
+Coverage
+--------
+
+Every bench is built with Verilator line and user coverage, so the figures
+come from the same builds and runs as ``make test``. ``make coverage`` merges
+the data files of the last ``make test`` and reports, per module of the
+shipped RTL, covered lines and covered branch arms. Lines that only run at
+elaboration (constant functions) are excluded, each with its reason in
+``dv/coverage_report/exclusions.tsv``. ``crs_rsfec_top`` contains only
+continuous assignments and instances, which Verilator does not instrument, and
+is listed in ``dv/coverage_report/misses.tsv`` for that reason.
+
+The cover points are SVA ``cover property`` statements named ``cp_*`` in the
+bound checkers, and ``make coverage`` fails when any of them has no hit.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Corner case
+   * - ``cp_split_switch``
+     - ``crs_rx_front_chk``
+     - a codeword ending mid-beat next to a profile switch
+   * - ``cp_t_errors``, ``cp_t_plus_one_errors``
+     - ``crs_chien_forney_chk``
+     - exactly t errors corrected, and a solver length of t + 1
+   * - ``cp_root_past_n``
+     - ``crs_chien_forney_chk``
+     - a locator with fewer roots inside the shortened length than its degree
+   * - ``cp_equal_scores``
+     - ``crs_chase_chk``
+     - two valid Chase candidates with equal scores
+   * - ``cp_reset_full_queue``
+     - ``crs_chase_chk``
+     - ``rst_n`` while all four Chase contexts hold work
+   * - ``cp_abort_nodata``, ``cp_soft_timeout``
+     - ``crs_rx_out_chk``
+     - an abort that leaves as a ``nodata`` beat, a soft timeout at release
+   * - ``cp_hdr_global_limit``
+     - ``crs_hdr_dec_chk``
+     - a header search at the global limit of 4,096 extensions
+   * - ``cp_counter_saturated``
+     - ``crs_regs_chk``
+     - a counter at saturation
+   * - ``cp_commit_at_start``, ``cp_commit_back_to_back``
+     - ``crs_rx_front_chk``
+     - a commit in the cycle of a codeword start, and a commit while an
+       earlier one is still pending
+
+Over one complete ``make test``, 3,388 of 3,396 lines (99.8 %) and 4,061 of
+4,094 branch arms (99.2 %) were covered, and every unit is above 90 % of both.
+The lowest are ``crs_hdr_dec`` (97.8 % of lines, 95.9 % of branches),
+``crs_soft_queue`` (96.4 % of branches) and ``crs_bm`` (96.6 % of branches).
+All 12 cover points were hit, the rarest ``cp_reset_full_queue`` once and
+``cp_t_plus_one_errors`` three times (``make coverage``).

@@ -63,17 +63,18 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs the
 pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants`. The EDA tools (Verilator 5.052, slang, Yosys with slang,
-SymbiYosys with Yices and Bitwuzla, Verible) are expected on PATH. `JOBS` sets the number of parallel jobs of every target and defaults to
-the number of cores.
+SymbiYosys with Yices and Bitwuzla, Verible) are expected on PATH. `JOBS` sets
+the number of parallel jobs of every target and defaults to the number of
+cores.
 
-Each bench is built once per parameter set and shared by all tests that use it.
-The two top-level builds (large and small) are made first, while the unit
+Each bench is built once per parameter set and shared by all tests that use
+it. The two top-level builds (large and small) are made first, while the unit
 benches run, and the top-level cases are then handed to the workers one at a
 time. Every bench is built with Verilator line and user coverage, and every run
-leaves its own data file, so `make coverage` only merges and reports the data of
-the last `make test`. Exclusions from the line and branch figures are listed with
-a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goal in
-`dv/coverage_report/misses.tsv`.
+leaves its own data file, so `make coverage` only merges and reports the data
+of the last `make test`. Exclusions from the line and branch figures are listed
+with a reason in `dv/coverage_report/exclusions.tsv`, and units allowed without
+figures in `dv/coverage_report/misses.tsv`.
 
 | target | what it does |
 |---|---|
@@ -82,10 +83,10 @@ a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goa
 | `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on and coverage collected |
 | `make coverage` | merges the coverage of the last `make test` and reports lines and branches per unit of the shipped RTL and the hits of every cover point of the bound checkers; fails on an unhit cover point and on a unit under 90% of lines or branches that is not a listed miss |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes, `JOBS` at a time, failing on any failed or undecided proof not listed in `formal/known_failures` |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test; fails on a survivor that is neither proved nor waived |
 | `make mutant-proofs` | reruns the equivalence proofs of `dv/mutants/proved.tsv` with eqy or SBY (outside CI) |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
-| `make synth` | synthesis and timing of each unit on ASAP7 (outside CI, needs `FLOW_HOME`) |
+| `make synth` | synthesis of every unit of the block and timing of the linked block on ASAP7 (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | placement, routing and sign-off timing of each unit on ASAP7, one unit at a time (outside CI, needs `FLOW_HOME`) |
 | `make gates` | the small build's netlist from reset out of X in Icarus (`make gates-reset`) and one top-level cocotb case in Verilator (`make gates-test`) (outside CI, needs `FLOW_HOME`) |
 
@@ -100,11 +101,11 @@ a reason in `dv/coverage_report/exclusions.tsv`, and units allowed below the goa
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
-| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, six unbounded and one bounded at 24 cycles, 5 minutes with two jobs | `make formal` |
+| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, six unbounded and one bounded at 24 cycles, 88 s with eight jobs | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 26 killed, 2 proved equivalent (eqy, SBY), 2 waived, none surviving | `make mutants`, `make mutant-proofs` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | not yet measured over a complete run | `make coverage` |
-| cover points of the bound checkers | each hit at least once | not yet measured over a complete run | `make coverage` |
-| unit timing at 480 MHz, WC corner after synthesis | no negative slack | every synthesized unit meets it, worst +259 ps (`crs_hdr_ctx`) | `make synth` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,388 of 3,396 lines (99.8%) and 4,061 of 4,094 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
+| cover points of the bound checkers | each hit at least once | 12 of 12 hit, fewest `cp_reset_full_queue` (1) and `cp_t_plus_one_errors` (3) | `make coverage` |
+| unit timing at 480 MHz, WC corner after synthesis | no negative slack | every unit synthesized meets it, worst +259 ps (`crs_hdr_ctx`, one header context alone); `crs_chase`, `crs_hdr_dec` and the linked block have no figure (known issues) | `make synth` |
 | `crs_rx_front` laid out at 16 symbols a beat (10,839 cells after synthesis, 14,949 after routing) | no negative setup or hold slack at WC and BC, no DRC, every net routed | setup +1,234 ps (WC) and +1,468 ps (BC), hold +28 ps (WC) and +23 ps (BC), 0 DRC violations, all nets routed | `make pnr` (`make -C syn pnr-crs_rx_front`) |
 
 Synthesis figures per unit are in `doc/implementation.rst`. The mutant table is
@@ -115,50 +116,61 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 ## Known issues
 
-- The whole block has not been synthesized. `crs_chase` stops at the flow's
-  memory check on two waiting queues held in `crs_ram_tp`, which has no macro
-  view, and `crs_chase_lanes` and `crs_hdr_dec` have no synthesis figures, so
-  the extension grant loop across the 16 header contexts is not timed.
-  No layout (`make pnr`) and no gate-level check have been run.
+- Only `crs_rx_front` has been laid out (`make pnr`), at 16 symbols a beat,
+  and it passes. The other units have not been run, because a unit of 10,000
+  to 25,000 cells took one and a half to two hours on the shared machine, and
+  `crs_bm` and `crs_regs` cannot be reduced below about 100,000 cells by the
+  beat width. `make pnr` fails until every unit of `PNR_UNITS` passes, so the
+  block is not signed off for release.
+- No gate-level check (`make gates`) has been run. Both checks use the small
+  build of the whole block, and its synthesis with the hierarchy kept did not
+  finish within three hours.
+- The whole block has no synthesis figure. `make synth` now builds it bottom
+  up, unit by unit, and links the unit netlists for timing, but `crs_chase` and
+  `crs_hdr_dec` were still in technology mapping when the session's runs ended,
+  so the link was not run. Their largest sub-modules meet the clock alone
+  (`crs_hdr_ctx` +259 ps, `crs_chase_lane` +978 ps), but the extension grant
+  across the 16 header contexts and the winner search across the 8 Chase lanes
+  are not timed. The implementation document, section Results, gives every
+  unit figure.
 - The receive front end's profile proof is bounded to 24 cycles from reset, and
   the header search proof cuts the contexts' branch decisions, so it covers the
-  extension count for any decisions only. The proofs are listed in the
-  verification document, section Formal proofs.
-- The soft-queue and encoder proofs read internal registers of their units
-  (live, pending and merged bits, the hard-result FIFO, the merge holding
-  registers, the fetch pipeline, the current and pending profile), so a change
-  to those registers needs the matching change in `formal/crs_soft_queue_fv.sv`
-  or `formal/crs_encoder_fv.sv`.
-- `make coverage` has not yet been run after a complete `make test`, so the
-  coverage figures are open. Over the unit benches that had finished (all but
-  the soft-queue bench, and no top-level test), 3,224 of 3,243 lines (99.4%)
-  and 2,803 of 2,830 branches (99.0%) were covered, every unit with data met
-  the goal, and 11 of the 12 cover points were hit. `cp_reset_full_queue` is
-  not hit by the Chase unit bench and is expected from the top-level Chase test
-  `reset_queue`.
-- Only `crs_rx_front` has been laid out (`make pnr`). The other units have not
-  been run, because a unit of 10,000 to 25,000 cells takes one and a half to
-  two hours on the shared machine, and `crs_bm` and `crs_regs` cannot be
-  reduced below about 100,000 cells by the beat width. `make pnr` fails until
-  every unit of `PNR_UNITS` passes.
-- No gate-level check (`make gates`) has been run. The gate-level checks use
-  the small build of the whole block, and its synthesis had not finished.
-- Coverage (`make coverage`) and formal (`make formal`) targets are not built
-  yet, although every unit now runs at the top level.
-- Mutants M26, M28 and M29 (Chase engine) survive their unit bench: two need a
-  reset in the middle of soft work in the Chase bench, and the re-syndrome
-  check (M28) cannot fail behind a correct winner search, so it needs an
-  equivalence proof. They are listed in `dv/mutants/open.tsv`.
-- The fourth target is measured with the transmit side idle only
-  (`test_large_commit_latency`); commits with the transmit side busy or held
-  by backpressure are covered in the encoder's unit bench, not at the top
-  level.
-- A soft-decode timeout is checked only for the fifth failure of a burst
-  (all four contexts busy); a result that misses its lock is not provoked at
-  the top level.
-- Counter saturation is tested only in the register-block bench, by preloading
-  a counter.
-- `bash .ci/run` took about three quarters of an hour on eight cores before the
-  top-level builds were shared, and has not been timed as a whole since. The
-  two top-level builds remain the longest single steps of `make test`, and
-  every mutant still builds its own bench.
+  extension count for any decisions only. The soft-queue and encoder proofs
+  read internal registers of their units, so a change to those registers needs
+  the matching change in `formal/crs_soft_queue_fv.sv` or
+  `formal/crs_encoder_fv.sv`.
+- The mutant proofs have limits. M06 is proved on `crs_bm` at GF(2^3) only,
+  and M29 compares the two copies from a common start with every register at
+  zero. `make mutants` takes both from `dv/mutants/proved.tsv` without
+  rerunning them (`make mutant-proofs` reruns them).
+- Three cover points are proxies for their corner case: `cp_t_plus_one_errors`
+  is a solver length of t + 1, `cp_root_past_n` is a locator with fewer roots
+  inside the codeword than its degree, and `cp_commit_back_to_back` is a
+  commit while an earlier one is still pending. Counter saturation is hit only
+  in the register-block bench, by preloading a counter.
+- The fourth target counts a transmit commit under backpressure without the
+  cycles in which `m_axis_tx_tready` holds the output, because no symbol moves
+  in them. A hold longer than about one codeword time would carry any commit
+  past two codeword times of wall clock.
+- Two rows of the table of requests that meet in the interface specification
+  are not run at the top level: `presetn` with a header strobe at the same
+  edge, and `rst_n` released while `presetn` is asserted. The profile cases
+  under traffic run on the large build, and only the switch case also runs on
+  the small build.
+- In the soft overload test a timeout of a failure that the engine dropped
+  cannot be told from one whose result missed its lock at the ports, so the
+  second case is not known to be provoked at the top level. The headers of that
+  test use all 4,096 extensions of the global count, but a legal bank never has
+  a request refused by it. The header scoreboard of `test_top_header.py`
+  predicts later busy windows from the model's choice at a boundary rather than
+  from the design's, so a header that ends within a few cycles of a decode's
+  end is accepted either way.
+- Each Fano context reads H through two ports so that the wide read stays out
+  of the move loop, which makes a context about 44% larger than with one port.
+- CI time: `bash .ci/run` was not timed as a whole on a quiet machine. On
+  eight cores, shared with synthesis and a second CI run (load 15 to 35),
+  `make lint` and `make elab` took 14 minutes and `make test` 49 minutes,
+  `make coverage` 5 s and `make formal` 88 s; @@MUT@@ A run on two cores
+  (`JOBS=2` under `taskset`, on the same shared machine) @@TWO@@, so a
+  two-core CI machine may not finish within its 120 minutes. The top-level
+  builds with coverage and the top-level cases are the longest steps.
