@@ -183,8 +183,7 @@ Results
 -------
 
 The figures below are from ``make synth`` runs of the current RTL, one unit at
-a time (the ``units`` target), except where the last column names an earlier
-run of RTL that has not changed since. Cells and area are the Yosys statistics
+a time (the ``units`` target), except ``crs_regs`` (see below). Cells and area are the Yosys statistics
 of the mapped netlist, macros included. Slack is the worst setup slack at the
 WC corner after synthesis, over all paths and over register-to-register paths
 alone. No wire parasitics exist before placement, so every slack is
@@ -209,8 +208,8 @@ times are long by a factor of two or more.
      - 0
      - 1,382
      - 1,485
-     - @@
-     - @@
+     - 173
+     - 354
    * - ``crs_syndrome``
      - 100,832
      - 13,669
@@ -236,13 +235,13 @@ times are long by a factor of two or more.
      - 3,966
      - 1,006
    * - ``crs_delay_buffer``
-     - @@
-     - @@
-     - 8
-     - @@
-     - @@
-     - @@
-     - @@
+     - 14,111
+     - 29,472
+     - 10
+     - 1,140
+     - 1,608
+     - 44
+     - 319
    * - ``crs_soft_queue``
      - 38,694
      - 10,871
@@ -252,13 +251,13 @@ times are long by a factor of two or more.
      - 169
      - 377
    * - ``crs_rx_out``
-     - @@
-     - @@
+     - 70,264
+     - 9,525
      - 0
-     - @@
-     - @@
-     - @@
-     - @@
+     - 1,128
+     - 1,406
+     - 813
+     - 439
    * - ``crs_lrs_select``
      - 76,992
      - 10,359
@@ -292,13 +291,13 @@ times are long by a factor of two or more.
      - 1,387
      - 701
    * - ``crs_regs``
-     - @@
-     - @@
+     - 141,672
+     - 18,754
      - 0
-     - @@
-     - @@
-     - @@
-     - @@
+     - 409
+     - 461
+     - 2,283
+     - 628
    * - ``crs_rsfec_top`` (linked block)
      - not run
      - 
@@ -336,15 +335,17 @@ times are long by a factor of two or more.
 ``crs_chase`` and ``crs_hdr_dec`` keep their lanes and contexts as separate
 netlists, and Yosys maps every instance of a kept module on its own, so a run
 maps eight solver lanes or sixteen contexts one after another. Both runs were
-still in technology mapping after @@ minutes on the shared machine, so neither
+still in technology mapping after about 115 minutes on the shared machine, so neither
 unit and therefore not the linked block has a figure. Their largest
 sub-modules were timed alone (second table): the context closes with 259 ps
 and the Chase lane with 978 ps to spare. The paths that only exist between
 those sub-modules, the extension grant across the 16 contexts and the winner
 search across the 8 lanes, are not timed yet.
 
-``crs_soft_queue`` is from its run after the probe change below. ``crs_regs``
-@@
+``crs_soft_queue`` is from its run after the probe change below. The
+``crs_regs`` row is from the run before its last change, a two-bit counter that
+holds ``apb_pready`` for four cycles after reset. The run of the changed unit
+was still in technology mapping when the session's runs ended.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -105,6 +105,7 @@ figures in `dv/coverage_report/misses.tsv`.
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 26 killed, 2 proved equivalent (eqy, SBY), 2 waived, none surviving | `make mutants`, `make mutant-proofs` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,388 of 3,396 lines (99.8%) and 4,061 of 4,094 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 12 of 12 hit, fewest `cp_reset_full_queue` (1) and `cp_t_plus_one_errors` (3) | `make coverage` |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with other builds (load 15 to 35): 14 min lint and elab, 49 min test, 5 s coverage, 88 s formal, 11 min mutants, about 76 min in all; two cores: not finished (known issues) | `bash .ci/run` |
 | unit timing at 480 MHz, WC corner after synthesis | no negative slack | every unit synthesized meets it, worst +259 ps (`crs_hdr_ctx`, one header context alone); `crs_chase`, `crs_hdr_dec` and the linked block have no figure (known issues) | `make synth` |
 | `crs_rx_front` laid out at 16 symbols a beat (10,839 cells after synthesis, 14,949 after routing) | no negative setup or hold slack at WC and BC, no DRC, every net routed | setup +1,234 ps (WC) and +1,468 ps (BC), hold +28 ps (WC) and +23 ps (BC), 0 DRC violations, all nets routed | `make pnr` (`make -C syn pnr-crs_rx_front`) |
 
@@ -170,7 +171,7 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 - CI time: `bash .ci/run` was not timed as a whole on a quiet machine. On
   eight cores, shared with synthesis and a second CI run (load 15 to 35),
   `make lint` and `make elab` took 14 minutes and `make test` 49 minutes,
-  `make coverage` 5 s and `make formal` 88 s; @@MUT@@ A run on two cores
+  `make coverage` 5 s, `make formal` 88 s and `make mutants` 631 s. A run on two cores
   (`JOBS=2` under `taskset`, on the same shared machine) @@TWO@@, so a
   two-core CI machine may not finish within its 120 minutes. The top-level
   builds with coverage and the top-level cases are the longest steps.
