@@ -170,8 +170,10 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   of the move loop, which makes a context about 44% larger than with one port.
 - CI time: `bash .ci/run` was not timed as a whole on a quiet machine. On
   eight cores, shared with synthesis and a second CI run (load 15 to 35),
-  `make lint` and `make elab` took 14 minutes and `make test` 49 minutes,
-  `make coverage` 5 s, `make formal` 88 s and `make mutants` 631 s. A run on two cores
-  (`JOBS=2` under `taskset`, on the same shared machine) @@TWO@@, so a
-  two-core CI machine may not finish within its 120 minutes. The top-level
-  builds with coverage and the top-level cases are the longest steps.
+  `make lint` and `make elab` took 14 minutes, `make test` 49 minutes,
+  `make coverage` 5 s, `make formal` 88 s and `make mutants` 631 s. A run on
+  two cores (`JOBS=2` under `taskset`, on the same shared machine) took about
+  25 minutes for `make lint` and `make elab` and had not finished `make test`
+  an hour later, when the session's runs ended, so a two-core CI machine may
+  not finish within its 120 minutes. The top-level builds with coverage and
+  the top-level cases are the longest steps.
