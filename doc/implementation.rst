@@ -345,7 +345,7 @@ search across the 8 lanes, are not timed yet.
 ``crs_soft_queue`` is from its run after the probe change below. The
 ``crs_regs`` row is from the run before its last change, a two-bit counter that
 holds ``apb_pready`` for four cycles after reset. The run of the changed unit
-was still in technology mapping when the session's runs ended.
+was still in technology mapping when the runs were stopped.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -128,7 +128,7 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   finish within three hours.
 - The whole block has no synthesis figure. `make synth` now builds it bottom
   up, unit by unit, and links the unit netlists for timing, but `crs_chase` and
-  `crs_hdr_dec` were still in technology mapping when the session's runs ended,
+  `crs_hdr_dec` were still in technology mapping when the runs were stopped,
   so the link was not run. Their largest sub-modules meet the clock alone
   (`crs_hdr_ctx` +259 ps, `crs_chase_lane` +978 ps), but the extension grant
   across the 16 header contexts and the winner search across the 8 Chase lanes
@@ -174,6 +174,6 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   `make coverage` 5 s, `make formal` 88 s and `make mutants` 631 s. A run on
   two cores (`JOBS=2` under `taskset`, on the same shared machine) took about
   25 minutes for `make lint` and `make elab` and had not finished `make test`
-  an hour later, when the session's runs ended, so a two-core CI machine may
+  an hour later, when the runs were stopped, so a two-core CI machine may
   not finish within its 120 minutes. The top-level builds with coverage and
   the top-level cases are the longest steps.
