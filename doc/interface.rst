@@ -476,7 +476,8 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. Transfers complete
-with no wait state, except a write to a bank's ``CTRL`` (below). ``PSTRB``
+with no wait state, except a write to a bank's ``CTRL`` (below) and a transfer
+that meets ``presetn`` or the four cycles after its release (see Resets). ``PSTRB``
 selects the bytes written. An access to an address not in the map completes
 with PSLVERR, reads zero and writes nothing. A write to
 a read-only register is ignored without error. ``PPROT`` is ignored.
