@@ -183,7 +183,7 @@ Results
 -------
 
 The figures below are from ``make synth`` runs of the current RTL, one unit at
-a time (the ``units`` target), except ``crs_regs`` (see below). Cells and area are the Yosys statistics
+a time (the ``units`` target). Cells and area are the Yosys statistics
 of the mapped netlist, macros included. Slack is the worst setup slack at the
 WC corner after synthesis, over all paths and over register-to-register paths
 alone. No wire parasitics exist before placement, so every slack is
@@ -291,13 +291,13 @@ times are long by a factor of two or more.
      - 1,387
      - 701
    * - ``crs_regs``
-     - 141,672
-     - 18,754
+     - 142,254
+     - 18,817
      - 0
-     - 409
-     - 461
-     - 2,283
-     - 628
+     - 456
+     - 456
+     - 2,119
+     - 630
    * - ``crs_rsfec_top`` (linked block)
      - not run
      - 
@@ -342,10 +342,7 @@ and the Chase lane with 978 ps to spare. The paths that only exist between
 those sub-modules, the extension grant across the 16 contexts and the winner
 search across the 8 lanes, are not timed yet.
 
-``crs_soft_queue`` is from its run after the probe change below. The
-``crs_regs`` row is from the run before its last change, a two-bit counter that
-holds ``apb_pready`` for four cycles after reset. The run of the changed unit
-was still in technology mapping when the runs were stopped.
+``crs_soft_queue`` is from its run after the probe change below.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -368,7 +365,7 @@ reset ports.
      - −1,121 ps
      - the check runs in four register stages from the stored descriptor, and
        a control write that follows a descriptor write waits for it
-     - +409 ps (worst path now the counter event input)
+     - +456 ps
    * - ``crs_encoder``, a two-port delay line of 16,448 bits and a 10,240-bit
        constant table stopped at the flow's memory check
      - no netlist
@@ -415,10 +412,10 @@ reset ports.
      - reset by ``rst_n``
      - no timing change
 
-The worst path of ``crs_regs`` starts at the counter event input. One attempt
-to split the saturating add at the increment width was mapped back to one
-ripple chain by synthesis (+416 ps against +409 ps), so it was reverted. The
-path meets the clock and is left as it is.
+The worst path of ``crs_regs`` had started at the counter event input
+(+409 ps). One attempt to split the saturating add at the increment width was
+mapped back to one ripple chain by synthesis (+416 ps), so it was reverted.
+In the current run the worst path, at +456 ps, is register to register.
 
 The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
 Fano contexts reads two columns of H in every cycle.
