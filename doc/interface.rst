@@ -516,7 +516,8 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - [7:0] receive current tag, [15:8] transmit current tag, [16] receive
        pending, [17] transmit pending, [18] bank 0 valid, [19] bank 1 valid.
        Bits 17:0 show the datapaths' own state and have no reset value of their
-       own.
+       own. A read that completes at edge r shows the commits and codeword
+       starts of edge r − 2 and earlier.
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
@@ -675,6 +676,13 @@ profiles, and each direction adopts the reset profile at its next codeword
 boundary as if it had been committed at the release. Events released while the
 register block is in reset are not counted.
 
+The committed profiles belong to the register block and are reset with it, so
+no profile survives an interval in which both resets are asserted. A datapath
+released from ``rst_n`` while ``presetn`` is still asserted takes the reset
+profile, and so does one released after ``presetn`` when the two were asserted
+together and nothing was committed in between. The two resets can therefore be
+released in either order at power-up.
+
 Requests that meet
 ------------------
 
@@ -708,6 +716,6 @@ Requests that meet
    * - ``presetn`` and a header strobe at the same edge
      - the strobe is rejected, because the bank is no longer valid
    * - ``rst_n`` released while ``presetn`` is asserted
-     - the datapaths take the last profile committed before ``presetn``, and
-       the reset profile at their next boundary after the release of
+     - the datapaths take the reset profile at the release of ``rst_n``, and
+       adopt it again, unchanged, at their next boundary after the release of
        ``presetn``
