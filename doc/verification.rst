@@ -22,8 +22,7 @@ points, so that their drivers become free inputs, which can only add
 behaviour. The cut nets are the branch decisions of the header contexts and
 the read data of the queue's descriptor array.
 
-A proof in ``prove`` mode is unbounded (k-induction). A proof in ``bmc``
-mode holds for every trace of at most the stated number of cycles from reset.
+Every proof runs in ``prove`` mode, which is unbounded (k-induction).
 ``make formal`` runs the proofs ``JOBS`` at a time, prints one line per proof
 and fails on any result other than a pass, including an undecided induction
 and a time-out (15 minutes a proof). A proof listed in
@@ -91,9 +90,9 @@ passes fails the target, so the list stays current. The list is empty.
        newest commit
      - ``crs_rx_front``
      - ``GF_M`` = 2, ``BEAT_SYMS`` = 2, ``N_MAX`` = 31
-     - bmc, 24 cycles
+     - prove, k = 2
      - pass
-     - 265 s
+     - 1 s
    * - A message adopts the newest committed profile at the transfer of its
        first symbol, an idle encoder adopts it at once, and the profile does
        not change inside a message; the pending register always holds the
@@ -107,7 +106,11 @@ passes fails the target, so the list stays current. The list is empty.
 Run times are wall-clock times of one ``make formal`` run with ``JOBS=2`` on
 the shared eight-core machine at a load average near 40, including
 elaboration, which takes most of the time for ``crs_hdr_search``. The whole
-run took 5 minutes of wall-clock time and 2 minutes 46 seconds of CPU time.
+run took 5 minutes of wall-clock time and 2 minutes 46 seconds of CPU time
+while the ``crs_rx_front`` proof was still bounded at 24 cycles (265 s). Its
+unbounded proof was timed alone (``formal/run rx_front``, as ``make formal``
+runs it) at a load average near 11, and the whole run has not been timed
+again since.
 
 Environment assumptions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -149,18 +152,31 @@ Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
 
 The queue depth and the header sizes are package constants, so the soft queue
-and the header search are proved at their full sizes. The receive front-end
-proof is bounded, so it covers one or two codewords after reset. The cut
-points remove the search's branch decisions, so that proof shows the counting
-for any decisions, not the decisions themselves, and the descriptor array of
-the queue is replaced by its write and read ports, which the harness watches.
+and the header search are proved at their full sizes. The cut points remove
+the search's branch decisions, so that proof shows the counting for any
+decisions, not the decisions themselves, and the descriptor array of the queue
+is replaced by its write and read ports, which the harness watches.
 
-The encoder and soft-queue harnesses read internal state. The encoder proof
-reads the current and pending profile and the message count. The soft-queue
-proof reads the descriptor port and, to make the induction close, asserts
-invariants on the live, pending and merged bits, the hard-result FIFO, the
-merge holding registers and the fetch pipeline. A change to those registers
-needs the same change in the harness.
+The encoder, soft-queue and front-end harnesses read internal state. The
+encoder proof reads the current and pending profile and the message count. The
+soft-queue proof reads the descriptor port and, to make the induction close,
+asserts invariants on the live, pending and merged bits, the hard-result FIFO,
+the merge holding registers and the fetch pipeline. The front-end proof closes
+with these invariants:
+
+* The profile-load, status and valid flags of every stage agree with the
+  number of cycles since reset, and a start or rejected strobe in stages 2 to
+  4 is on a valid beat.
+* The pending profile, or the current one when none is pending, is the newest
+  commit, and the reported tag and pending flag match them.
+* A start in stage 2 or 3 carries the profile that was newest at its strobe.
+  The span of a start in stage 2 is at least ``CW_MIN_CYCLES``·``BEAT_SYMS``
+  symbols, so it cannot end in its first beat.
+* The open flag and open profile of stage 2 equal the harness's own open
+  codeword advanced by the rows in stages 4 and 3, and every end in stage 3 or
+  4 closes an open codeword with its profile.
+
+A change to those registers needs the same change in the harness.
 
 Most properties are also written as concurrent SVA in the unit's bound
 checker, so they are checked in simulation at full size: exact latency, row

@@ -90,16 +90,36 @@ module crs_rx_front_fv
   // profile of the codeword open at the output
   logic         open_q;
   crs_profile_t open_prof_q;
+  logic         open_out;
+  crs_profile_t open_prof_out;
+  logic         open_s3;
+  crs_profile_t open_prof_s3;
+
+  // open state after the output row, then after the stage 3 row
+  always_comb begin
+    open_out      = open_q;
+    open_prof_out = open_prof_q;
+    if (marks.eop || marks.abort) open_out = 1'b0;
+    if (marks.sop) begin
+      open_out      = 1'b1;
+      open_prof_out = marks.sop_prof;
+    end
+
+    open_s3      = open_out;
+    open_prof_s3 = open_prof_out;
+    if (dut.marks_s3.eop || dut.marks_s3.abort) open_s3 = 1'b0;
+    if (dut.marks_s3.sop) begin
+      open_s3      = 1'b1;
+      open_prof_s3 = dut.marks_s3.sop_prof;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (init_q) begin
       open_q <= 1'b0;
     end else begin
-      if (marks.eop || marks.abort) open_q <= 1'b0;
-      if (marks.sop) begin
-        open_q      <= 1'b1;
-        open_prof_q <= marks.sop_prof;
-      end
+      open_q      <= open_out;
+      open_prof_q <= open_prof_out;
     end
   end
 
@@ -117,6 +137,39 @@ module crs_rx_front_fv
       if (marks.sop && settled_q[FRONT_LATENCY])
         assert (marks.sop_prof == newest_q[FRONT_LATENCY-1]);
       if (settled_q[2] && cur_tag != cur_tag_q) assert (cur_tag == newest_tag_q);
+    end
+  end
+
+  // induction invariants
+  always_comb begin
+    if (rst_n) begin
+      assert ((settled_q[FRONT_LATENCY:1] & ~settled_q[FRONT_LATENCY-1:0]) == '0);
+      assert (dut.prof_loaded_s1 == settled_q[0] && dut.status_synced_s1 == settled_q[0]);
+      assert (tready == settled_q[1]);
+      if (dut.accept_s1) assert (settled_q[2]);
+      if (dut.accept_s2) assert (settled_q[3]);
+      if (dut.marks_s3.valid) assert (settled_q[FRONT_LATENCY]);
+      if (marks.valid) assert (settled_q[FRONT_LATENCY]);
+      if (dut.start_s2 || dut.rej_s2) assert (dut.accept_s2);
+      if (dut.marks_s3.sop || dut.marks_s3.rej) assert (dut.marks_s3.valid);
+      if (marks.sop || marks.rej) assert (marks.valid);
+
+      // profile registers hold the newest commit
+      assert (regs_prof_q.n >= N_W'(NMin) && regs_prof_q.n <= N_W'(N_MAX));
+      if (settled_q[0]) begin
+        if (!regs_commit_q) assert (regs_prof_q == newest_q[0]);
+        assert (dut.adopt_prof_s1 == newest_q[0]);
+        assert (dut.cur_prof_s1.n >= N_W'(NMin) && dut.cur_prof_s1.n <= N_W'(N_MAX));
+        assert (cur_tag == dut.cur_prof_s1.tag && pend == dut.pend_valid_s1);
+      end
+      if (dut.start_s2) assert (dut.prof_s2 == newest_q[1] && dut.start_span_s2 >= NMin);
+      if (dut.marks_s3.sop) assert (dut.marks_s3.sop_prof == newest_q[2]);
+
+      // framing state follows the rows already issued
+      assert (dut.open_s2 == open_s3);
+      if (dut.open_s2) assert (dut.open_ctx_s2.prof == open_prof_s3);
+      if (dut.marks_s3.eop) assert (open_out && dut.marks_s3.eop_prof == open_prof_out);
+      if (marks.eop) assert (open_q);
     end
   end
 

@@ -101,7 +101,7 @@ figures in `dv/coverage_report/misses.tsv`.
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
-| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, six unbounded and one bounded at 24 cycles, 88 s with eight jobs | `make formal` |
+| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded; 88 s with eight jobs when the receive front-end proof was still bounded at 24 cycles, that proof now 1 s alone (k-induction, k = 2) | `make formal` (`formal/run rx_front` for the front end) |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 26 killed, 2 proved equivalent (eqy, SBY), 2 waived, none surviving | `make mutants`, `make mutant-proofs` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,388 of 3,396 lines (99.8%) and 4,061 of 4,094 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 12 of 12 hit, fewest `cp_reset_full_queue` (1) and `cp_t_plus_one_errors` (3) | `make coverage` |
@@ -163,12 +163,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   thousands of pins, because every unit was mapped with its reset as an ideal
   input port, and it is buffered only in layout, which has not been run on the
   block. Unbuffered, the datapath reset put one flop at −33,482 ps.
-- The receive front end's profile proof is bounded to 24 cycles from reset, and
-  the header search proof cuts the contexts' branch decisions, so it covers the
-  extension count for any decisions only. The soft-queue and encoder proofs
-  read internal registers of their units, so a change to those registers needs
-  the matching change in `formal/crs_soft_queue_fv.sv` or
-  `formal/crs_encoder_fv.sv`.
+- The header search proof cuts the contexts' branch decisions, so it covers
+  the extension count for any decisions only. The soft-queue, encoder and
+  receive front-end proofs read internal registers of their units, so a change
+  to those registers needs the matching change in `formal/crs_soft_queue_fv.sv`,
+  `formal/crs_encoder_fv.sv` or `formal/crs_rx_front_fv.sv`.
 - The mutant proofs have limits. M06 is proved on `crs_bm` at GF(2^3) only,
   and M29 compares the two copies from a common start with every register at
   zero. `make mutants` takes both from `dv/mutants/proved.tsv` without
