@@ -57,11 +57,11 @@ per cycle whether a beat was accepted or not.
    * - ``sop``, ``sop_idx``, ``sop_kind``, ``sop_prof``
      - a codeword opens at ``sop_idx`` under ``sop_prof``
    * - ``rej``
-     - a rejected strobe; ``sop_idx``, ``sop_kind`` and ``sop_prof.tag`` describe
-       it and ``sop`` is low
+     - a rejected strobe, described by ``sop_idx``, ``sop_kind`` and
+       ``sop_prof.tag`` while ``sop`` is low
    * - ``eop``, ``eop_idx``, ``eop_kind``, ``eop_prof``
-     - a codeword ends normally at ``eop_idx``; ``eop_prof`` is the profile it
-       adopted at its start
+     - a codeword ends normally at ``eop_idx``, and ``eop_prof`` is the profile
+       it adopted at its start
    * - ``eop_overrun``
      - the ending header is an overrun and gets no queue entry
    * - ``eop_entry``, ``eop_start_row``
@@ -101,8 +101,8 @@ Hard decode
 
 ``crs_syndrome`` takes the rows with payload marks and produces the 32 syndromes
 S_i = r(alpha^(FCR+i)) of every payload codeword that ends normally, with the
-context given at its end, exactly ``SYN_LATENCY`` = 6 stages after its end row. An abort discards the open codeword. The encoder
-uses the same module.
+context given at its end, ``SYN_LATENCY`` = 6 stages after its end row. An
+abort discards the open codeword. The encoder uses the same module.
 
 ``crs_bm`` is an inversionless Berlekamp-Massey solver folded into ``STAGES``
 stages of ``ITER_PER_STAGE`` iterations, which accepts one codeword every
@@ -146,10 +146,10 @@ window moves with the probe and takes in each cycle's allocation and fetch, and
 only the entry that enters it is read from the state arrays. The probe entry
 must therefore start at 0 after ``rst_n`` and stay or move up by one from one
 cycle to the next, as the output stage's does. A fetch has priority on the RAM,
-returns the descriptor exactly ``FETCH_LATENCY`` stages later, frees the entry
-and locks it against merges. A merge that meets a fetched entry, in the same cycle or later,
-is dropped, and a fetch of an entry whose soft work was claimed and never merged
-reports a timeout.
+returns the descriptor ``FETCH_LATENCY`` stages later, frees the entry and
+locks it against merges. A merge that meets a fetched entry, in the same cycle
+or later, is dropped, and a fetch of an entry whose soft work was claimed and
+never merged reports a timeout.
 
 ``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. At a
 start row it fetches the next entry when that entry is live and its start row

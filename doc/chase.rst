@@ -261,7 +261,7 @@ build.
    * - ``chase_delay_rd_valid``, ``chase_delay_rd_row``
      - out
      - 1, 10
-     - read request, from flops; the row's low bit is zero
+     - read request from flops, with the row's low bit zero
    * - ``delay_chase_rd_ready_q``
      - in
      - 1
@@ -346,7 +346,11 @@ which leaves more than 100 cycles. Every context is free within 940 cycles of
 its codeword's end, so failures of at most four in a row followed by 31 times
 as many good codewords never find the four contexts busy.
 
-.. list-table:: Burst of four failures in the unit testbench (8 idle rows each)
+The unit testbench measures the burst (``test_chase_engine.py``, case
+``burst_budget``, run by ``make test``) on four failures of the longest
+profile with 8 idle rows each.
+
+.. list-table:: Burst of four failures in the unit testbench (``make test``)
    :header-rows: 1
 
    * - Codeword
@@ -381,8 +385,8 @@ as many good codewords never find the four contexts busy.
      - 981
 
 Each figure counts cycles from that codeword's own end row. On the small build
-(eta = 4, n = 255) the same burst merges its last codeword 522 cycles after
-its end.
+(eta = 4, n = 255) the same case merges its last codeword 522 cycles after its
+end.
 
 Checker
 -------

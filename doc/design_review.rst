@@ -22,22 +22,25 @@ that was taken, and the test or run that now covers it.
        for 23 beats plus 8 idle cycles, row valid and mark bits in both delay
        arrays, Chien replays the framing itself.
      - ``test_top.py::test_large_idle`` (random idle cycles up to 8, and a
-       codeword with 9 aborted); ``dv/units/chase`` (bursts with 8 idle rows
-       per codeword)
+       codeword with 9 aborted), ``test_rx_front.py`` (``ninth_idle_cycle``)
+       and ``test_chase_engine.py`` (``random_rescue`` and ``burst_budget``,
+       Chase decodes with up to 8 idle rows per codeword against the model)
    * - A header starts at symbol 0, so it always ends one cycle after the
        payload before it, and a common end-spacing rule made every header an
-       overrun; headers also went through the RS hard path.
+       overrun. Headers also went through the RS hard path.
      - high
      - The spacing rule applies per kind, headers bypass syndrome, solver, Chien
        and LRS, the queue holds 256 entries (at most 94 + 94 live).
-     - ``test_top.py::test_large_framing``; ``test_top_header.py::test_large_traffic``
-       (a header right after a payload at full rate, and an alternating
-       pattern that fills the queue to its bound)
+     - ``test_top_header.py::test_large_traffic`` (a header right after a
+       payload at full rate, every header decoded, and an alternating pattern
+       that fills the queue to its bound) and ``test_top.py::test_large_framing``
    * - Profiles with n < 11·W end codewords 5 or 6 cycles apart against a solver
        that takes one every 11 cycles.
      - high
      - Commit refuses n < 11·W with PSLVERR.
-     - ``test_top.py::test_large_commit_rules``, ``test_regs.py``
+     - ``test_top.py::test_large_commit_rules`` (n = 11·W − 1 refused,
+       n = 11·W accepted and decoded at line rate) and ``test_regs.py``
+       (``commit_rules``)
    * - A pending commit locked the shadow and the encoder adopted only at a
        message start, so an idle or stalled transmit side blocked receive
        reconfiguration.
@@ -54,10 +57,11 @@ that was taken, and the test or run that now covers it.
      - high
      - One context per sequence, every L_y within the per-context budget P, the
        sum within 4,096, ties to the better-ranked sequence.
-     - ``test_regs``/``test_hbank.py`` (bank check at P and P + 1, sums of
-       4,096 and 4,097); ``test_top_header.py::test_large_search_corners`` (a
-       search spending all 4,096 extensions still merges before the lock, equal
-       best-path metrics)
+     - ``test_hbank.py`` (``check_at_bounds``, every L_y at P and P + 1 and
+       sums of 4,096 and 4,097) and
+       ``test_top_header.py::test_large_search_corners`` (a search that spends
+       all 4,096 extensions still merges before the lock, and equal best-path
+       metrics against the model)
    * - The (15,9) header target is not shown reachable with a few hundred
        extensions per sequence.
      - high
@@ -70,33 +74,37 @@ that was taken, and the test or run that now covers it.
      - high
      - Every beat carries the closing and opening profiles with their marks, and
        each codeword's profile is latched at its start.
-     - ``test_top.py::test_large_split_switch``; checker
-       ``crs_rx_front_chk`` (profile at end equals profile at start)
+     - ``test_top.py::test_large_split_switch`` and the checker
+       ``crs_rx_front_chk`` (profile at the end equals profile at the start)
    * - After ``rst_n`` alone the datapaths lost their adopted profile while the
        register block never offered it again.
      - high
      - Each datapath loads the last committed profile of its direction before
        its tready rises.
-     - ``test_top.py::test_large_resets``
+     - ``test_top.py::test_large_resets`` (``resets_rst_n``, ``rst_n`` alone in
+       mid-traffic under a committed profile, and a strobe accepted in the
+       first ready cycle carrying the right tag and decode) and
+       ``test_encoder.py`` (``datapath_reset``)
    * - A reset asserting asynchronously in one domain changes flops that the
        running domain samples between edges.
      - medium
      - Flops that cross between the reset domains are reset by a copy that
-       asserts on a clock edge; codewords in flight keep their profile across
+       asserts on a clock edge, and codewords in flight keep their profile across
        ``presetn``.
      - ``test_top.py::test_large_resets`` and ``test_large_profile_presetn``
        (``presetn`` in mid-traffic and in the cycle of a receive and a
-       transmit start, with and without a pending profile);
+       transmit start, with and without a pending profile),
        ``test_large_status_after_presetn`` (the first access after
-       ``presetn``); ``test_hbank.py`` (bank write in the first cycle after
-       ``presetn`` while a search runs, refused); the ``regs`` proof of
-       ``make formal``
+       ``presetn``), ``test_hbank.py`` (``presetn_keeps_contents``, a bank
+       write in the first cycle after ``presetn`` while a search holds the
+       bank, refused) and the ``regs`` proof of ``make formal``
    * - Corrections stored as row and slot need 26 bits each, so 21 of them
        overflow the descriptor.
      - low
      - Corrections are stored as offsets from the codeword's first symbol.
-     - ``test_top.py::test_large_errors`` (t corrections);
-       ``test_top_chase.py`` (t + η corrections from the Chase engine)
+     - ``test_top.py::test_large_errors`` (t corrections) and
+       ``test_chase_engine.py`` (``special_cases``, t + η = 21 corrections
+       from the Chase engine on the large build)
    * - With t = 1, syndromes (a, 0) give an inversionless locator a(1 + a·x) +
        a²·x = a of degree 0 with register length 1, so the word passed as clean
        and unflagged.

@@ -412,6 +412,9 @@ word agrees with ML when it is a codeword whose discrepancy equals the ML
 optimum. This counts a hard word that is already a codeword, and in the 9 words
 with tied optima any of the tied codewords. The ML word differs from the sent
 word in 22 words. The sweep writes its full table to ``build/header/sweep.txt``.
+No make target runs the sweep, so the tables below come from running the
+script itself, outside CI. Only the chosen settings are measured again, by
+``make header-target``.
 
 Unless a row says otherwise, Y = 16, L_y = min(P, 256), S = 760, B = −3 and the
 mode is hybrid. The tables with positive agree entries use B = 16 (scale 2) and
@@ -591,18 +594,19 @@ Chosen settings and target
 
    header target: agreement 98.39% on 20000 words (target 97%)
 
-It fails when the agreement is below 97 %. Of the 20,000 words, 1,617 are
-released as received, 9,837 are valid and 8,546 are low confidence, and none
-fails. The search takes 349 cycles on average over the searched words and 560
+It fails when the agreement is below 97 %. The same run prints the figures
+that follow. Of the 20,000 words, 1,617 are released as received, 9,837 are
+valid and 8,546 are low confidence, and none fails. The search takes 349 cycles on average over the searched words and 560
 at most. The released word is the ML model's own pick in 19,677 words, and in
 one more it is another codeword tied at the optimum.
 
 The 322 misses are written to ``build/header/misses.txt`` with the received
 levels, the decoded and ML words and their metrics. All of them are low
-confidence, as a valid path under B = −3 is always the ML word. In every miss
-no ranked sequence has an information block free of the bits where the ML word
-differs from the hard word. Most misses differ from their ML word in 4 to 7 bits
-over 4 to 7 symbols, and their ML discrepancy (median 9) is well above that of a
+confidence, as a valid path under B = −3 is always the ML word. The rest of
+this paragraph comes from an analysis of that list which no make target
+runs. In every miss no ranked sequence has an information block free of the
+bits where the ML word differs from the hard word. Most misses differ from
+their ML word in 4 to 7 bits over 4 to 7 symbols, and their ML discrepancy (median 9) is well above that of a
 typical searched word (mean 3.8). The cheapest information-block discrepancy
 over the 16 sequences is 1 in 62 misses, 2 in 97, 3 in 68 and 4 or more in 95,
 which the search did not reach within its extensions. The ML word is the sent
@@ -740,14 +744,18 @@ Banks
 The register layout and the bank check are given in the interface specification.
 The bank check compares L_y·(8·K + 3) with 3·K·S for a zero-agree table and
 L_y·(4 + λ) with S − 1 otherwise, so P is never divided out. The check runs
-from the stored descriptor in four register stages: the products that depend on
-the code, the table and S (registered while the bank is invalid), the used
-limits and their pair sums; the limit products against the bound and the sums
-of four; the sums of eight and the rule AND; the total against 4,096. A write to
-``CTRL`` waits until the last descriptor write has passed all four stages, so
-the write that sets valid takes the result of the current contents and gets
-PSLVERR when it fails. Row and descriptor writes are enabled by the valid and
-in-use flops alone, so the check never reaches the row flops. Each valid
+from the stored descriptor in four register stages:
+
+#. the products that depend on the code, the table and S (registered while the
+   bank is invalid), the used limits and their pair sums,
+#. the limit products against the bound and the sums of four,
+#. the sums of eight and the rule AND,
+#. the total against 4,096.
+
+A write to ``CTRL`` waits until the last descriptor write has passed all four
+stages, so the write that sets valid takes the result of the current contents
+and gets PSLVERR when it fails. Row and descriptor writes are enabled by the
+valid and in-use flops alone, so the check never reaches the row flops. Each valid
 bank presents its rows, its settings and the derived K, parity bits, word bits
 and header length (``crs_hbank_desc_t``) to the decoder and the front end. The
 decoder copies the settings at the take and reads the rows of the bank in use

@@ -21,10 +21,11 @@ mapped once each as their own tops, ``crs_chase`` and ``crs_hdr_dec`` are
 mapped with them as black boxes, and the timing run of each of the two units
 links every instance to that one netlist. The winner search across the lanes
 and the extension grant across the contexts are therefore timed in the unit
-runs and again in the block. A flat run of the block did not finish technology
-mapping in 46 minutes, and runs that kept the hierarchy of ``crs_chase`` and
-``crs_hdr_dec`` were still mapping after two hours, because every instance of a
-module is mapped again as its own copy.
+runs and again in the block. A flat run of the block did not finish
+technology mapping in 46 minutes, and runs that kept the hierarchy of
+``crs_chase`` and ``crs_hdr_dec`` were still mapping after two hours, because
+every instance of a module is mapped again as its own copy. Neither setup is
+a make target.
 
 Running
 -------
@@ -198,10 +199,12 @@ yet, so ``syn/sta.tcl`` turns off recovery and removal checks.
 Results
 -------
 
-The figures below are from ``make synth`` runs of the current RTL (the
-``units`` target for single units, the ``link`` target for the block). Cells and area are the Yosys statistics
-of the mapped netlist, macros included. Slack is the worst setup slack at the
-WC corner after synthesis, over all paths and over register-to-register paths
+The figures below are from ``make synth`` runs (the ``units`` target for
+single units, the ``link`` target for the block). The rows of the linked
+``crs_hdr_dec`` and of the block are from the RTL before the last change of the
+header search path, as described below the table. Cells and area are the Yosys
+statistics of the mapped netlist, macros included. Slack is the worst setup
+slack at the WC corner after synthesis, over all paths and over register-to-register paths
 alone. For ``crs_chase``, ``crs_hdr_dec`` and the block the cells and area
 are those of the linked design, every instance of a lane or context counted.
 No wire parasitics exist before placement, so every slack is optimistic. Run
@@ -654,7 +657,8 @@ macro or a flop misses hold by about the insertion delay. Before repair
 ``wd_in`` pins of the macros. The repair stopped at the flow's buffer limit
 after 4,638 hold buffers with a worst slack of −605 ps, and the step ended
 with an error. Spacing the macro clock buffers closer (``CTS_BUF_DISTANCE``
-40 µm, tried on the placed design) made the worst hold slack worse
+40 µm, tried on the placed design outside ``make pnr``, as
+``syn/config.mk`` does not set it) made the worst hold slack worse
 (−756 ps), and a denser core only shortens the tree a little, because the
 macros alone cover 27,500 µm². A second attempt was therefore not made. The
 unit needs input constraints that include the clock latency of the flops
@@ -685,8 +689,8 @@ leaves out the stopped step.
      - not run for lack of time, because runs go one at a time and a unit of
        12,000 cells took more than 90 minutes on the shared machine (the
        counts of ``crs_syndrome`` and ``crs_lrs_select`` are from the flow's
-       ``synth`` target at these parameters, that of ``crs_chase_lane`` from
-       ``make synth``)
+       ``synth`` step run alone at these parameters, which no make target
+       does, and that of ``crs_chase_lane`` from ``make synth``)
    * - ``crs_soft_queue`` (38,694 cells, 2 macros)
      - not run for lack of time. It has no size parameter, because the queue
        depth is a package constant. Its two macros and 5,400 µm² of cells give
@@ -697,8 +701,8 @@ leaves out the stopped step.
        code limit 2t, so the reduced build corrects at most 4 errors. The
        three stages and the iteration path are kept, and the Omega evaluator
        takes four products a cycle instead of two, so its path is longer than
-       in the block. The cell count is from the flow's ``synth`` target at
-       these parameters.
+       in the block. The cell count is from the flow's ``synth`` step run
+       alone at these parameters, which no make target does.
    * - ``crs_regs`` (142,254 cells)
      - the two H banks (18,432 flops, each driving an output port) are set by
        package constants, and ``BEAT_SYMS``, ``N_MAX`` and ``ETA_MAX`` only
@@ -917,8 +921,8 @@ layout figures include all of these, at both corners, but only for the
 units that reached the end of a layout run (section Layout results). Every
 other unit has synthesis figures only.
 
-The linked block (``crs_rsfec_top``) has no figure yet, because
-``crs_chase`` and ``crs_hdr_dec`` did not finish. The bottom-up flow itself
-was run to the point of the unit netlists, and the top's glue run with black
-boxes was checked to elaborate with the twelve units as black boxes and no
-other cell.
+The linked block (``crs_rsfec_top``) and the linked ``crs_hdr_dec`` were not
+synthesized again after the last change of the header search path, so their
+figures are from the RTL before it. The block's timing leaves out the paths
+through the four synchronized reset nets, which only layout buffers, and the
+block has not been laid out.

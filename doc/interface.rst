@@ -173,8 +173,8 @@ Receive input
 
 ``s_axis_rx_tdata`` bits [W·m - 1 : 0] hold the hard symbols. Bits
 [W·m + 3·(j·m + i) + 2 : W·m + 3·(j·m + i)] hold the 3-bit quantizer level of
-bit i of symbol j, from 0 to 7. The level only sets the bit's confidence; the
-hard bit is taken as given.
+bit i of symbol j, from 0 to 7. The level only sets the bit's confidence, and
+the hard bit is taken as given.
 
 .. list-table:: Bit confidence from the quantizer level
    :header-rows: 1
@@ -341,11 +341,13 @@ has both ``eop`` and ``sop``, the end belongs to the older codeword if
 otherwise (a header that fits in one beat). An ``abort`` always belongs to the
 codeword that was open before the beat's start.
 
-For a payload codeword that ends normally, exactly one of these holds: the
-status shows ``uncorr`` and the symbols are as received; or the released
-symbols are a codeword of the profile and ``corr_cnt`` counts the symbols that
-differ from the received ones. Every output is therefore a codeword or is
-flagged.
+For a payload codeword that ends normally, exactly one of these holds:
+
+* the status shows ``uncorr`` and the symbols are as received,
+* the released symbols are a codeword of the profile and ``corr_cnt`` counts
+  the symbols that differ from the received ones.
+
+Every output is therefore a codeword or is flagged.
 
 Transmit direction
 ~~~~~~~~~~~~~~~~~~

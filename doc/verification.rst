@@ -1,13 +1,156 @@
 Verification
 ============
 
-The design is verified by simulation and by formal proofs. The unit benches,
+The design is checked by simulation and by formal proofs. The unit benches,
 the model self-tests and the top-level cocotb tests run under ``make test``
 with the bound checkers (``rtl/chk/crs_*_chk.sv``) enabled. The mutant run
 (``make mutants``) measures how well those tests catch injected faults. The
 formal proofs run under ``make formal`` and cover the properties that random
 traffic reaches least often: queue entry lifetimes, exact delay, search limits
 and profile handoff.
+
+Tests are named below by their pytest node (file and function), with the
+cocotb case in parentheses where a node runs several. Unit benches are named
+by their file in ``dv/units``, and every build of a unit bench runs under
+``make test``.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Corner case
+     - Tests
+     - Cover point
+   * - A codeword ending mid-beat next to a profile switch
+     - ``test_top.py::test_large_split_switch`` (six codewords, each ending
+       mid-beat beside a start under a profile of other n, t and eta, with
+       errors next to the split), ``test_top.py::test_large_profile_switches``
+       and ``test_small_profile_switches`` (random commits under full-rate
+       traffic), ``test_rx_front.py`` (``split_and_straddle``,
+       ``adoption_timing``)
+     - ``cp_split_switch``
+   * - Exactly t and t + 1 errors
+     - ``test_top.py::test_large_errors`` and ``test_small_errors``
+       (``random_errors``, with 0, t, t + 1 and t + 2 errors under every
+       profile), ``test_bm_large.py`` and ``test_bm_small.py``
+       (``full_rate``, 0 to t + 2 errors), ``test_chien_forney_large.py``
+       (``line_rate``, t errors at both ends of a codeword)
+     - ``cp_t_errors``, ``cp_t_plus_one_errors``
+   * - Miscorrection to a position past the shortened length
+     - ``test_top.py::test_large_errors`` and ``test_small_errors``
+       (``miscorrection``, words within t of a full-length codeword that is
+       nonzero past n, for t = 16, 8, 3 and 1, each released unchanged with
+       ``uncorr``), ``test_chien_forney_large.py`` (``special_cases``),
+       ``test_model.py::test_decode_miscorrection_past_n``
+     - ``cp_root_past_n``
+   * - Equal-score Chase candidates
+     - ``test_top_chase.py::test_large_corners`` and ``test_small_corners``
+       (``equal_scores``, a tie won by the lower pattern and a near tie won by
+       the lower score), ``test_chase_engine.py`` (``special_cases``),
+       ``test_chase_model.py::test_equal_scores``
+     - ``cp_equal_scores``
+   * - A full soft queue under reset
+     - ``test_soft_queue.py`` (``reset_with_full_queue``, ``rst_n`` with all
+       256 entries live, a merge held and a fetch in flight),
+       ``test_top_chase.py::test_large_corners`` and ``test_small_corners``
+       (``reset_queue``, ``rst_n`` while all four Chase contexts hold work)
+     - ``cp_reset_full_queue``
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Invariant
+     - Tests
+     - Assertions and proofs
+   * - Every output is a codeword or is flagged
+     - ``test_top.py::test_large_errors`` and ``test_small_errors``
+       (``random_errors`` checks every released payload codeword with galois,
+       independently of the model, and ``miscorrection``), and the scoreboard
+       of every top-level test, which checks every rescued word with galois
+     - ``crs_rx_out_chk`` (no status both ``uncorr`` and ``rescued``)
+   * - A soft decode never overrides a successful hard decode
+     - ``test_chase_engine.py`` (claims only for eligible hard failures),
+       ``test_top.py::test_large_errors`` (soft enable on every other profile,
+       with 0 to t + 2 errors), ``test_top_chase.py`` (every beat of the soft
+       traffic against the model)
+     - none
+   * - Output order and latency are fixed
+     - ``test_top.py::test_large_line_rate`` (every beat released after
+       exactly 1,024 cycles), the scoreboard of every top-level test (the
+       release edge of every beat), ``test_delay_buffer.py``
+       (``random_rows_exact_latency``)
+     - ``crs_delay_buffer_chk``, the in-order allocation and fetch of
+       ``crs_soft_queue_chk``, the ``delay_buffer`` proof
+   * - The sequential search stops within its limit
+     - ``test_top_header.py::test_large_search_corners`` and
+       ``test_large_worst_case``, ``test_hdr_dec.py`` (``full_limit``,
+       ``deadline_abandon``), ``test_header.py::test_limits_hold``,
+       ``test_global_limit_stops_every_context`` and
+       ``test_step_limit_stops_search``
+     - ``crs_hdr_ctx_chk``, ``crs_hdr_dec_chk``, the ``hdr_ctx`` and
+       ``hdr_search`` proofs
+
+No bound checker asserts the second invariant. It is checked only by the
+testbenches, against the model and against the engine's eligibility rule.
+
+Resets
+------
+
+Each reset is asserted alone in mid-traffic, and an access is made in the
+first cycle in which the port accepts one after the reset ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Reset
+     - Alone in mid-traffic
+     - First access after the reset
+   * - ``rst_n``, receive
+     - ``test_top.py::test_large_resets`` (``resets_rst_n``, twice in
+       mid-codeword under a committed profile other than the reset one),
+       ``test_top_chase.py::test_large_corners`` (``reset_queue``),
+       ``test_top_header.py::test_large_reset_in_search``, and the unit
+       benches of the front end (``reset_reload``), syndrome unit
+       (``reset_in_flight``), delay buffer (``reset_in_traffic``), soft queue
+       (``reset_with_full_queue``), Chase engine (``reset_in_flight``), header
+       decoder (``reset_mid_search``) and output stage
+       (``reset_then_passthrough``)
+     - ``resets_rst_n``: a strobe waiting on the bus is accepted in the first
+       cycle of ``s_axis_rx_tready`` and decoded under the last committed
+       profile. ``test_large_reset_in_search``: the next headers wait on the
+       bus for tready and decode normally.
+   * - ``rst_n``, transmit
+     - ``test_encoder.py`` (``datapath_reset``, three times in mid-message
+       with backpressure)
+     - ``datapath_reset``: a message is transferred in the first cycle of
+       ``s_axis_tx_tready`` and encoded under the reloaded profile
+   * - ``presetn``
+     - ``test_top.py::test_large_resets`` (``resets_presetn``, asserted at a
+       receive strobe), ``test_top.py::test_large_profile_presetn``,
+       ``test_top.py::test_large_status_after_presetn``,
+       ``test_top_header.py::test_large_presetn_at_strobe``,
+       ``test_regs.py`` (``presetn_mid_traffic``), ``test_hbank.py``
+       (``presetn_keeps_contents``)
+     - ``resets_presetn``: a read queued during the reset completes at the
+       first edge of ``apb_pready``. ``test_large_status_after_presetn``: a
+       ``STATUS`` read is the first access. ``presetn_mid_traffic``: an access
+       in the first ready cycle. ``presetn_keeps_contents``: a bank write in
+       the first ready cycle while a search holds the bank, refused.
+
+Both orders of overlapping resets are run by
+``test_top.py::test_large_presetn_inside_rst_n`` and
+``test_large_rst_n_inside_presetn``, the second marked as an expected failure
+because it still checks an earlier rule of the interface specification. The transmit side meets ``rst_n`` alone
+only in its unit bench. At the top level it meets ``rst_n`` only inside the
+overlapping cases, where no transfer is checked in the first ready cycle.
 
 Formal proofs
 -------------
@@ -42,53 +185,54 @@ passes fails the target, so the list stays current. The list is empty.
      - Result
      - Run time
    * - Every row leaves exactly ``LATENCY`` cycles after it entered, with its
-       row number, sideband and symbols; output rows advance by one, so none is
-       lost or repeated; no row is valid before ``LATENCY`` cycles after reset
+       row number, sideband and symbols. Output rows advance by one, so none
+       is lost or repeated, and no row is valid before ``LATENCY`` cycles after
+       reset.
      - ``crs_delay_buffer``
      - ``LATENCY`` = 6, ``GF_M`` = 2, ``BEAT_SYMS`` = 1
      - prove, k = 10
      - pass
      - 2 s
-   * - Each fetch returns exactly one result ``FETCH_LATENCY`` cycles later;
-       the probe reports the tagged entry live exactly from its allocation to
-       its fetch; the fetch reads the tagged entry, whose last write is the
-       merged result when a merge was acknowledged and the hard result
-       otherwise; an acknowledged merge was written before the fetch; nothing
-       is written to a merged entry before it is allocated again; the timeout
-       flag is set exactly when the entry was claimed and not merged
+   * - Each fetch returns one result ``FETCH_LATENCY`` cycles later. The
+       probe reports the tagged entry live from its allocation to its fetch.
+       The fetch reads the tagged entry, whose last write is the merged result
+       when a merge was acknowledged and the hard result otherwise. An
+       acknowledged merge was written before the fetch, and nothing is written
+       to a merged entry before it is allocated again. The timeout flag is set
+       when the entry was claimed and not merged, and only then.
      - ``crs_soft_queue``
      - 256 entries (fixed), 4-bit descriptor tokens
      - prove, k = 2
      - pass
      - 191 s
-   * - A running context has taken fewer steps than its step limit, so it stops
-       within the limit; it never makes more extensions than its own limit and
-       requests one only below it
+   * - A running context has taken fewer steps than its step limit, so it
+       stops within the limit. It makes no more extensions than its limit and
+       requests one only below it.
      - ``crs_hdr_ctx``
      - full datapath
      - prove, k = 4
      - pass
      - 14 s
-   * - The global count never exceeds 4,096 and grows by exactly the number of
-       extensions the 16 contexts make in the cycle, so the extensions of one
-       search never exceed 4,096; every context stays within its own limit
+   * - The global count stays at or below 4,096 and grows by the number of
+       extensions that the 16 contexts make in the cycle, so one search makes
+       at most 4,096 extensions. Every context stays within its limit.
      - ``crs_hdr_search``
      - 16 contexts, branch decisions cut
      - prove, k = 2
      - pass
      - 211 s
-   * - A commit pulse follows exactly every accepted APB write to COMMIT with
-       the direction's bit set, plus one after reset; a profile output changes
-       only together with its pulse
+   * - A commit pulse follows every accepted APB write to ``COMMIT`` with the
+       direction's bit set, and one follows reset, with no other pulse. A
+       profile output changes only together with its pulse.
      - ``crs_regs``
      - small build
      - prove, k = 3
      - pass
      - 8 s
    * - Every codeword start carries the newest profile committed before it,
-       so a later commit replaces an unadopted one; every codeword end carries
-       the profile of its start; a change of the reported current tag is the
-       newest commit
+       so a later commit replaces an unadopted one. Every codeword end carries
+       the profile of its start, and a change of the reported current tag is
+       the newest commit.
      - ``crs_rx_front``
      - ``GF_M`` = 2, ``BEAT_SYMS`` = 2, ``N_MAX`` = 31
      - bmc, 24 cycles
@@ -96,8 +240,8 @@ passes fails the target, so the list stays current. The list is empty.
      - 265 s
    * - A message adopts the newest committed profile at the transfer of its
        first symbol, an idle encoder adopts it at once, and the profile does
-       not change inside a message; the pending register always holds the
-       newest commit; the reported tag and pending flag follow
+       not change inside a message. The pending register holds the newest
+       commit, and the reported tag and pending flag follow.
      - ``crs_encoder``
      - small build
      - prove, k = 4
@@ -127,8 +271,9 @@ The harnesses constrain their free inputs as the surrounding units do.
      - Entries are allocated in order from any starting entry and fetched in
        the same order, with allocations and fetches at least ``CW_MIN_CYCLES``
        apart and at most 94 entries live, because every entry is fetched
-       within 1,024 cycles of its allocation. Hard results and claims name live entries and
-       hard results come at most every other cycle. The tagged entry gets at
+       within 1,024 cycles of its allocation. Hard results and claims name
+       live entries, and hard results come at most every other cycle. The
+       tagged entry gets at
        most one hard result and one merge for each allocation, a merge only
        after its allocation, and its hard result has left the hard-result FIFO
        before the entry is fetched, as the 128-cycle hard deadline ensures.
@@ -162,15 +307,49 @@ invariants on the live, pending and merged bits, the hard-result FIFO, the
 merge holding registers and the fetch pipeline. A change to those registers
 needs the same change in the harness.
 
-Most properties are also written as concurrent SVA in the unit's bound
-checker, so they are checked in simulation at full size: exact latency, row
-order and fill of the delay buffer; fetch latency, merge only into live
-entries, no hard result over a merged entry and exclusive answers of the soft
-queue; the step and extension limits of a context and the global count of the
-header decoder; the commit pulses and profile hold of the register block; the
-profile of a codeword end in the front end; and the profile adoption of the
-encoder. The newest-profile rule of the front end and the extension count per
-cycle of the search are checked only by the proofs.
+Properties in the bound checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers run in every simulation at full size. The table lists, for each
+proof, which of its properties a checker also asserts as concurrent SVA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Proof
+     - Also asserted in the checker
+     - Proved only
+   * - ``delay_buffer``
+     - ``crs_delay_buffer_chk``: exact latency, row number and sideband of
+       every row, row order, no row before ``LATENCY`` cycles
+     - the symbols of a row
+   * - ``soft_queue``
+     - ``crs_soft_queue_chk``: one result per fetch after ``FETCH_LATENCY``,
+       probe answer equal to the entry state, merges only into live entries,
+       no hard result over a merged entry, a merge that meets a fetch
+       dropped, exclusive acknowledge and drop
+     - the descriptor that a fetch returns, an acknowledged merge written
+       before the fetch, the timeout flag
+   * - ``hdr_ctx``
+     - ``crs_hdr_ctx_chk``: step limit, extension limit
+     - a request only below the extension limit
+   * - ``hdr_search``
+     - ``crs_hdr_dec_chk``: global count at most 4,096.
+       ``crs_hdr_ctx_chk``: each context within its limit
+     - the growth of the global count by the extensions of the cycle
+   * - ``regs``
+     - ``crs_regs_chk``: one pulse per accepted commit and one after reset,
+       profile outputs held between pulses
+     - none
+   * - ``rx_front``
+     - ``crs_rx_front_chk``: the profile of a codeword end equals that of its
+       start
+     - the newest profile at every start, the change of the reported tag
+   * - ``encoder``
+     - ``crs_encoder_chk``: adoption at a message's first symbol and while
+       idle, profile held inside a message
+     - the pending register, the reported tag and pending flag
 
 Coverage
 --------

@@ -133,17 +133,18 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   the ideal clock while the clock tree across its ten macros has about 700 ps
   of insertion delay. A fix needs input constraints that include the latency
   of the driving flops in the block. The other units were not run for lack of
-  time (a unit of 12,000 cells takes over 90 minutes on the shared machine).
-  `crs_regs` and `crs_hdr_ctx` have no size parameter that brings them near
-  30,000 cells, and `crs_bm` reaches it only at t = 4 (30,797 cells), which
-  is below the block's code limit. `make pnr` fails until every unit of
-  `PNR_UNITS` passes, so the block is not signed off for release.
+  time (a unit of 12,000 cells took over 90 minutes in `make pnr` on the
+  shared machine). `crs_regs` and `crs_hdr_ctx` have no size parameter that
+  brings them near 30,000 cells, and `crs_bm` reaches it only at t = 4
+  (30,797 cells from the flow's synthesis step run alone, which no make target
+  does), which is below the block's code limit. `make pnr` fails until every
+  unit of `PNR_UNITS` passes, so the block is not signed off for release.
 - Neither gate-level check (`make gates`) has a result. The small build's
   netlist is built unit by unit and joined (2,112,931 cells with every
   instance counted, 999,264 of them in the 16 header contexts). Verilator
-  held 13 GB and Icarus 15 GB of the shared 24 GB machine without reaching
-  the first simulated cycle, and every run was stopped to leave memory to the
-  other jobs. The runs and their cell models are listed in the implementation
+  (`make gates-test`) held 13 GB and Icarus (`make gates-reset CELLS=liberty`)
+  15 GB of the shared 24 GB machine without reaching the first simulated
+  cycle, and every run was stopped to leave memory to the other jobs. The runs and their cell models are listed in the implementation
   document, section Gate-level checks. No X at a control output after reset
   has therefore been found or ruled out, and the netlist has not been
   compared with the model.
@@ -155,14 +156,16 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   ends at −240 ps. Two changes were made to this path: the grant as a prefix
   count, then own copies of the metric table and threshold step in each
   context, a one-sum forward test and a late-chosen count. The second change
-  takes about 240 ps off the request in a context synthesized alone (+501 ps),
+  takes about 240 ps off the request in a context synthesized alone
+  (`make -C syn units UNITS=crs_hdr_ctx`, +501 ps),
   but `crs_hdr_dec` and the block were not synthesized again after it, so the
   −292 ps figure is from before it and the path is not known to close.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
   input port, and it is buffered only in layout, which has not been run on the
-  block. Unbuffered, the datapath reset put one flop at −33,482 ps.
+  block. Unbuffered, the datapath reset put one flop at −33,482 ps in the
+  first timing run of the linked block (`make synth`).
 - The receive front end's profile proof is bounded to 24 cycles from reset, and
   the header search proof cuts the contexts' branch decisions, so it covers the
   extension count for any decisions only. The soft-queue and encoder proofs
@@ -183,18 +186,18 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   in them. A hold longer than about one codeword time would carry any commit
   past two codeword times of wall clock.
 - When `rst_n` is released while `presetn` is asserted, the datapaths take the
-  reset profile at once instead of the last profile committed before
-  `presetn`, so the codewords and transmit messages that start before the
-  release of `presetn` use the reset profile's n and k.
-  `test_large_rst_n_inside_presetn` shows it and is marked as an expected
-  failure. The converse order, `presetn` released while `rst_n` is asserted,
-  passes.
-- The interface specification does not say at which edge a `STATUS` read
-  samples the datapaths' state. The model shows an adoption at a codeword
-  boundary to a read that completes at the same edge, while the design still
-  shows the profile pending at that edge and at the next one. Only the small
-  build's profile cases meet this, so `test_small_profile_presetn` and
-  `test_small_profile_latency` are marked as expected failures. They also keep
+  reset profile, as the interface specification (section Resets) now
+  requires. `test_large_rst_n_inside_presetn` still expects the last profile
+  committed before `presetn`, so it fails and is marked as an expected
+  failure until the test follows the specification. The converse order,
+  `presetn` released while `rst_n` is asserted, passes.
+- The interface specification (section Registers, `STATUS`) now states that
+  a read that completes at edge r shows the commits and codeword starts of
+  edge r − 2 and earlier, which is what the design does. The model still
+  shows an adoption at a codeword boundary to a read that completes at the
+  same edge. Only the small build's profile cases meet this, so
+  `test_small_profile_presetn` and `test_small_profile_latency` are marked as
+  expected failures until the model follows the specification. They also keep
   assumptions of the large build: the `presetn` cases expect the reset profile
   no earlier than 16 cycles after `presetn`, and the latency case needs 6 of
   its 8 commits under a held `m_axis_tx_tready` and gets 5. The switch and
@@ -216,8 +219,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   (21 minutes on one worker), the two top-level builds (21 and 17 minutes)
   and the Chase and encoder unit benches at the large build (7 to 8 minutes
   each). A CI machine with two cores would therefore not finish. The CI service
-  ran the previous version of the suite in 56 minutes, on a machine whose
-  core count is not known here.
-  On eight cores shared with other jobs, `make test` of this version took
-  40 minutes, so the aim of 30 minutes for the whole of `bash .ci/run` is
+  ran an earlier version of the suite (`bash .ci/run`) in 56 minutes, on a
+  machine whose core count is not known.
+  On eight cores shared with other jobs, `make test` of the current suite
+  took 40 minutes, so the aim of 30 minutes for the whole of `bash .ci/run` is
   missed as well.
