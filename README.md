@@ -101,7 +101,7 @@ figures in `dv/coverage_report/misses.tsv`.
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
-| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded; 88 s with eight jobs when the receive front-end proof was still bounded at 24 cycles, that proof now 1 s alone (k-induction, k = 2) | `make formal` (`formal/run rx_front` for the front end) |
+| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 112 s with four jobs on a shared machine | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 26 killed, 2 proved equivalent (eqy, SBY), 2 waived, none surviving | `make mutants`, `make mutant-proofs` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,388 of 3,396 lines (99.8%) and 4,061 of 4,094 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 12 of 12 hit, fewest `cp_reset_full_queue` (1) and `cp_t_plus_one_errors` (3) | `make coverage` |
@@ -133,17 +133,18 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   the ideal clock while the clock tree across its ten macros has about 700 ps
   of insertion delay. A fix needs input constraints that include the latency
   of the driving flops in the block. The other units were not run for lack of
-  time (a unit of 12,000 cells takes over 90 minutes on the shared machine).
-  `crs_regs` and `crs_hdr_ctx` have no size parameter that brings them near
-  30,000 cells, and `crs_bm` reaches it only at t = 4 (30,797 cells), which
-  is below the block's code limit. `make pnr` fails until every unit of
-  `PNR_UNITS` passes, so the block is not signed off for release.
+  time (a unit of 12,000 cells took over 90 minutes in `make pnr` on the
+  shared machine). `crs_regs` and `crs_hdr_ctx` have no size parameter that
+  brings them near 30,000 cells, and `crs_bm` reaches it only at t = 4
+  (30,797 cells from the flow's synthesis step run alone, which no make target
+  does), which is below the block's code limit. `make pnr` fails until every
+  unit of `PNR_UNITS` passes, so the block is not signed off for release.
 - Neither gate-level check (`make gates`) has a result. The small build's
   netlist is built unit by unit and joined (2,112,931 cells with every
   instance counted, 999,264 of them in the 16 header contexts). Verilator
-  held 13 GB and Icarus 15 GB of the shared 24 GB machine without reaching
-  the first simulated cycle, and every run was stopped to leave memory to the
-  other jobs. The runs and their cell models are listed in the implementation
+  (`make gates-test`) held 13 GB and Icarus (`make gates-reset CELLS=liberty`)
+  15 GB of the shared 24 GB machine without reaching the first simulated
+  cycle, and every run was stopped to leave memory to the other jobs. The runs and their cell models are listed in the implementation
   document, section Gate-level checks. No X at a control output after reset
   has therefore been found or ruled out, and the netlist has not been
   compared with the model.
@@ -155,14 +156,16 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   ends at −240 ps. Two changes were made to this path: the grant as a prefix
   count, then own copies of the metric table and threshold step in each
   context, a one-sum forward test and a late-chosen count. The second change
-  takes about 240 ps off the request in a context synthesized alone (+501 ps),
+  takes about 240 ps off the request in a context synthesized alone
+  (`make -C syn units UNITS=crs_hdr_ctx`, +501 ps),
   but `crs_hdr_dec` and the block were not synthesized again after it, so the
   −292 ps figure is from before it and the path is not known to close.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
   input port, and it is buffered only in layout, which has not been run on the
-  block. Unbuffered, the datapath reset put one flop at −33,482 ps.
+  block. Unbuffered, the datapath reset put one flop at −33,482 ps in the
+  first timing run of the linked block (`make synth`).
 - The header search proof cuts the contexts' branch decisions, so it covers
   the extension count for any decisions only. The soft-queue, encoder and
   receive front-end proofs read internal registers of their units, so a change
@@ -182,18 +185,18 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   in them. A hold longer than about one codeword time would carry any commit
   past two codeword times of wall clock.
 - When `rst_n` is released while `presetn` is asserted, the datapaths take the
-  reset profile at once instead of the last profile committed before
-  `presetn`, so the codewords and transmit messages that start before the
-  release of `presetn` use the reset profile's n and k.
-  `test_large_rst_n_inside_presetn` shows it and is marked as an expected
-  failure. The converse order, `presetn` released while `rst_n` is asserted,
-  passes.
-- The interface specification does not say at which edge a `STATUS` read
-  samples the datapaths' state. The model shows an adoption at a codeword
-  boundary to a read that completes at the same edge, while the design still
-  shows the profile pending at that edge and at the next one. Only the small
-  build's profile cases meet this, so `test_small_profile_presetn` and
-  `test_small_profile_latency` are marked as expected failures. They also keep
+  reset profile, as the interface specification (section Resets) now
+  requires. `test_large_rst_n_inside_presetn` still expects the last profile
+  committed before `presetn`, so it fails and is marked as an expected
+  failure until the test follows the specification. The converse order,
+  `presetn` released while `rst_n` is asserted, passes.
+- The interface specification (section Registers, `STATUS`) now states that
+  a read that completes at edge r shows the commits and codeword starts of
+  edge r − 2 and earlier, which is what the design does. The model still
+  shows an adoption at a codeword boundary to a read that completes at the
+  same edge. Only the small build's profile cases meet this, so
+  `test_small_profile_presetn` and `test_small_profile_latency` are marked as
+  expected failures until the model follows the specification. They also keep
   assumptions of the large build: the `presetn` cases expect the reset profile
   no earlier than 16 cycles after `presetn`, and the latency case needs 6 of
   its 8 commits under a held `m_axis_tx_tready` and gets 5. The switch and
@@ -215,8 +218,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   (21 minutes on one worker), the two top-level builds (21 and 17 minutes)
   and the Chase and encoder unit benches at the large build (7 to 8 minutes
   each). A CI machine with two cores would therefore not finish. The CI service
-  ran the previous version of the suite in 56 minutes, on a machine whose
-  core count is not known here.
-  On eight cores shared with other jobs, `make test` of this version took
-  40 minutes, so the aim of 30 minutes for the whole of `bash .ci/run` is
+  ran an earlier version of the suite (`bash .ci/run`) in 56 minutes, on a
+  machine whose core count is not known.
+  On eight cores shared with other jobs, `make test` of the current suite
+  took 40 minutes, so the aim of 30 minutes for the whole of `bash .ci/run` is
   missed as well.
