@@ -91,6 +91,13 @@ that was taken, and the test or run that now covers it.
        ``presetn``); ``test_hbank.py`` (bank write in the first cycle after
        ``presetn`` while a search runs, refused); the ``regs`` proof of
        ``make formal``
+   * - ``rst_n`` released while ``presetn`` was still asserted left the
+       datapaths with a profile that the specification did not give them.
+     - medium
+     - The specification resets the committed profiles with the register
+       block, because control state is reset and a power-up cannot be told
+       from an overlap of the two resets.
+     - ``test_top.py::test_large_rst_n_inside_presetn``
    * - Corrections stored as row and slot need 26 bits each, so 21 of them
        overflow the descriptor.
      - low

@@ -532,6 +532,35 @@ def test_rx_commit_rules():
     assert rx.current_profile == profiles_[4] and not rx.outputs()
 
 
+def test_rx_status_sampling_edge():
+    """STATUS read at edge r shows the commits, starts and ends of edge r - 2 and earlier."""
+    build = BUILDS["small"]
+    rng = np.random.default_rng(27)
+    first = Profile(255, 223, 16, tag=1)
+    second = Profile(181, 171, 5, tag=7)
+    third = Profile(200, 180, 10, tag=9)
+    words = [RsCode(build, p).encode(random_message(build, p, rng)) for p in (first, second)]
+    stream, items = stream_of(build, rng, [(word, {}) for word in words])
+    assert items[1]["first_beat"] == 15 and items[1]["start_idx"] == 15
+    reg = RegModel(build)
+    rx = RxModel(build, first)
+    reg.attach("rx", rx)
+
+    # a commit at edge 10 inside the first codeword, adopted by the start in the beat of edge 15
+    rx.commit(10, second)
+    end = pcs.feed(rx, stream.cycles(), first_edge=0)
+    status = {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in range(10, 18)}
+    assert status[11] == 1 and status[12] == 1 << 16 | 1
+    assert status[16] == 1 << 16 | 1 and status[17] == 7
+
+    # with nothing open a commit is adopted at once, so the read two edges later shows it
+    rx.commit(end + 3, third)
+    rx.finish(end + 10)
+    assert reg.read(regmap.STATUS, edge=end + 4)[0] == 7
+    assert reg.read(regmap.STATUS, edge=end + 5)[0] == 9
+    assert reg.read(regmap.STATUS)[0] == 9
+
+
 # transmit model
 @pytest.mark.parametrize("commit_offset", [0, -1])
 def test_tx_switch(commit_offset):
@@ -573,6 +602,25 @@ def test_tx_switch(commit_offset):
             assert tuser == dict(sop=1, sop_idx=hits[0] % w, tag=tag)
         else:
             assert tuser == dict(sop=0, sop_idx=0, tag=0)
+
+
+def test_tx_status_sampling_edge():
+    build = BUILDS["small"]
+    w = build.w
+    rng = np.random.default_rng(32)
+    first = Profile(200, 176, 12, tag=4)
+    second = Profile(255, 225, 15, tag=5)
+    reg = RegModel(build)
+    tx = TxModel(build, first)
+    reg.attach("tx", tx)
+
+    # the second message starts in the beat of edge 111, its commit completes at edge 104
+    tx.commit(104, second)
+    for beat in range(14):
+        tx.beat(100 + beat, rng.integers(0, build.order, w).tolist())
+    assert [m["start_edge"] for m in tx.messages()] == [100, 111]
+    status = {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in (105, 106, 112, 113)}
+    assert status == {105: 4 << 8, 106: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}
 
 
 # registers
@@ -710,3 +758,74 @@ def test_reg_status_from_models():
     assert reg.read(regmap.STATUS) == (1 << 16, False)
     rx.finish(8)
     assert reg.read(regmap.STATUS) == (0x33, False)
+
+
+@pytest.mark.parametrize("name", ["large", "small"])
+def test_overlapping_resets(name):
+    """Committed profiles are reset with the register block, whatever the order of the releases."""
+    build = BUILDS[name]
+    reset = build.reset_profile
+    low = 11 * build.w
+    before = Profile(low + 20, low, 10, tag=0x41)
+    later = Profile(low + 10, low, 5, tag=0x42)
+
+    def bench():
+        reg = RegModel(build)
+        rx, tx = RxModel(build, reset), TxModel(build, reset)
+        reg.attach("rx", rx)
+        reg.attach("tx", tx)
+        write_profile(reg, before)
+        assert reg.write(regmap.COMMIT, 3, edge=5) is False
+        rx.commit(5, before)
+        tx.commit(5, before)
+        rx.finish(9)
+        tx.finish(9)
+        assert rx.current_profile == tx.current_profile == before
+        return reg, rx, tx
+
+    # rst_n released while presetn is asserted: the reset profile at the release, then again at
+    # the first boundary after the release of presetn
+    reg, rx, tx = bench()
+    for model in (rx, tx):
+        model.reset(20)
+    reg.reset(datapath=False, edge=23)
+    for model in (rx, tx):
+        assert model.current_profile == reset and model.last_committed == reset
+        model.release(26)
+        assert model.current_profile == reset and model.pending is None
+        model.commit(34, reset)
+    rx.finish(40)
+    tx.finish(40)
+    assert reg.read(regmap.STATUS, edge=40)[0] == 0
+    assert reg.status("rx", 36) == (reset, None)
+
+    # presetn released while rst_n is asserted, nothing committed after it
+    reg, rx, tx = bench()
+    reg.reset(datapath=False, edge=20)
+    for model in (rx, tx):
+        model.reset(23)
+        model.commit(30, reset)
+        model.release(36)
+        assert model.current_profile == reset and model.pending is None
+
+    # a commit between the release of presetn and the release of rst_n is taken at the release
+    reg, rx, tx = bench()
+    reg.reset(datapath=False, edge=20)
+    for model in (rx, tx):
+        model.reset(23)
+        model.commit(30, reset)
+    write_profile(reg, later)
+    assert reg.write(regmap.COMMIT, 3, edge=33) is False
+    for model in (rx, tx):
+        model.commit(33, later)
+        model.release(36)
+        assert model.current_profile == later and model.pending is None
+
+    # presetn alone keeps the running profile until a boundary, and a later rst_n alone takes
+    # the reset profile although the datapath had not adopted it yet
+    reg, rx, tx = bench()
+    reg.reset(datapath=False, edge=20)
+    assert rx.current_profile == before and reg.committed("rx") == reset
+    rx.reset(24)
+    rx.release(28)
+    assert rx.current_profile == reset

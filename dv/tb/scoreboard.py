@@ -1,5 +1,5 @@
 from crs_model.build import LATENCY
-from crs_model.regs import COUNTERS, IRQ_STATUS, RegModel, STATUS
+from crs_model.regs import COUNTERS, IRQ_STATUS, RegModel
 from crs_model.rx import RxModel
 from crs_model.tx import TxModel
 
@@ -8,6 +8,10 @@ from .fields import flat_levels, rx_out_user, tx_out_user, unpack_symbols
 
 READ_LATE = set(COUNTERS) | {IRQ_STATUS}
 MAX_REPORTS = 25
+
+# presetn hands the reset profile over as a commit at its release inside the block, which is
+# four edges before apb_pready rises and five before the first access can complete
+HANDOFF_LEAD = 5
 
 
 class Mismatches(list):
@@ -53,7 +57,9 @@ class Scoreboard:
         for record in bench.resets[1:]:
             events.append((record.first, -1, record.name, record))
             if record.name == "presetn":
-                events.append((self._preset_window(record) - 1, 2, "preset_release", record))
+                events.append((self._preset_window(record) - HANDOFF_LEAD, 2, "preset_release", record))
+            elif record.release is not None:
+                events.append((record.release, -1, "rst_n_release", record))
         for record in bench.apb_log:
             events.append((record.edge, 1, "apb", record))
         events.sort(key=lambda item: (item[0], item[1]))
@@ -68,8 +74,11 @@ class Scoreboard:
                 rx.reset(edge)
                 tx.reset(edge)
                 reg.datapath_reset()
+            elif kind == "rst_n_release":
+                rx.release(edge)
+                tx.release(edge)
             elif kind == "presetn":
-                reg.reset(datapath=False)
+                reg.reset(datapath=False, edge=edge)
             elif kind == "preset_release":
                 rx.commit(edge, build.reset_profile)
                 tx.commit(edge, build.reset_profile)
@@ -98,9 +107,6 @@ class Scoreboard:
                 if record.data & 2:
                     tx.commit(edge, profile)
             return
-        if record.addr == STATUS:
-            rx.finish(edge - 1)
-            tx.finish(edge - 1)
         data, slverr = reg.read(record.addr, edge=edge)
         if slverr != record.slverr:
             self.errors.add(f"edge {edge}: read 0x{record.addr:04x} pslverr {int(record.slverr)}, "

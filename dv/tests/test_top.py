@@ -62,8 +62,6 @@ def test_large_resets():
     run("large", "top_control", "resets_rst_n,resets_presetn")
 
 
-@pytest.mark.xfail(reason="rst_n released inside presetn: the datapaths take the reset profile, not the last "
-                          "profile committed before presetn")
 def test_large_rst_n_inside_presetn():
     run("large", "top_control", "rst_n_inside_presetn")
 
@@ -128,14 +126,9 @@ def test_small_profile_commit_at_start():
     run("small", "top_profiles", "commit_at_start")
 
 
-@pytest.mark.xfail(reason="STATUS read at or one cycle after the edge of a boundary adoption shows the profile "
-                          "still pending where the model shows it adopted, and the plans expect the reset profile "
-                          "no earlier than 16 cycles after presetn, while small-build codewords end sooner")
 def test_small_profile_presetn():
     run("small", "top_profiles", "presetn_traffic,status_after_presetn")
 
 
-@pytest.mark.xfail(reason="STATUS read at the edge of a boundary adoption shows the profile still pending where "
-                          "the model shows it adopted, and only 5 of the 8 held commits meet a held m_axis_tx_tready")
 def test_small_profile_latency():
     run("small", "top_profiles", "commit_latency_phases")

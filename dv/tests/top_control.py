@@ -355,13 +355,13 @@ async def overlapping_resets(dut, seed, rst_n_first):
     plan.filler()
     await plan.run(registers)
 
-    # codewords that wait on the bus for tready; with rst_n released first, the second one is open
-    # when presetn is released and the third adopts the reset profile
-    after = Plan(bench, coder, before if rst_n_first else reset, lead=0)
-    first = after.codeword(errors=rng.randint(0, before.t))
-    held = after.codeword(errors=rng.randint(0, before.t))
-    if rst_n_first:
-        after.assume(reset, held["index"] + (before.n + w - 1) // w - 4)
+    # codewords that wait on the bus for tready, all under the reset profile; with rst_n released
+    # first, the second one is open when presetn is released and the third adopts the reset
+    # profile again
+    after = Plan(bench, coder, reset, lead=0)
+    first = after.codeword(errors=rng.randint(0, reset.t))
+    held = after.codeword(errors=rng.randint(0, reset.t))
+    held_end = held["index"] + (held["sop_idx"] + reset.n - 1) // w
     later = [after.codeword(errors=rng.randint(0, reset.t)) for _ in range(2)]
     after.filler()
 
@@ -379,7 +379,7 @@ async def overlapping_resets(dut, seed, rst_n_first):
         await bench.reset_release(rst)
         ready = await bench.rx_ready()
         bench.tx_send([rng.randrange(1 << build.m) for _ in range(60 * w)])
-        await bench.edge_at(ready + held["index"] + rng.randint(2, 5))
+        await bench.edge_at(ready + held["index"] + rng.randint(0, 2))
         await bench.reset_release(pre)
         shadow, status = [await bench.apb_done(count) for count in counts]
     else:
@@ -411,6 +411,7 @@ async def overlapping_resets(dut, seed, rst_n_first):
     assert shadow.data == regs.nk_word(reset), f"shadow 0x{shadow.data:x} after presetn"
     if rst_n_first:
         assert rst.release < pre.release, "rst_n was not released inside presetn"
+        assert status.edge - 2 < ready + held_end, "held codeword ended before STATUS could show it open"
     else:
         assert shadow.edge < rst.release, "presetn window did not end inside rst_n"
     assert all(e in bench.rx_ready_low for e in range(rst.first, rst.release + 1)), \
@@ -422,22 +423,21 @@ async def overlapping_resets(dut, seed, rst_n_first):
     assert pre.first - 1 in irq_high, "irq was not high ahead of presetn"
     assert not [e for e in irq_high if e >= pre.first], "irq high after presetn"
 
-    # profiles: the last commit before presetn, then the reset profile at the next boundary
-    expected = [before, before, reset, reset] if rst_n_first else [reset] * 4
-    for record, profile in zip([first, held] + later, expected):
+    # profiles: the reset profile from the release of rst_n, as no commit survives presetn, and
+    # with rst_n released first the same profile pending again until the next boundary
+    for record in [first, held] + later:
         word, user = after.released(record)
         assert user is not None, f"codeword at edge {ready + record['index']} was not released"
-        assert user["eop_tag"] == profile.tag, \
-            f"codeword at edge {ready + record['index']} decoded under tag {user['eop_tag']}, expected {profile.tag}"
+        assert user["eop_tag"] == reset.tag, \
+            f"codeword at edge {ready + record['index']} decoded under tag {user['eop_tag']}, expected {reset.tag}"
         assert not user["uncorr"] and word == record["word"], f"codeword at edge {ready + record['index']} not corrected"
     if rst_n_first:
-        assert status.data & 0xFF == before.tag and status.data >> 16 & 1, \
-            f"STATUS 0x{status.data:x} after presetn, expected tag {before.tag} with the reset profile pending"
+        assert status.data & 0xFF == reset.tag and status.data >> 16 & 1, \
+            f"STATUS 0x{status.data:x} after presetn, expected tag {reset.tag} with the reset profile pending"
     else:
         assert status.data & 0x3FFFF == reset.tag | reset.tag << 8, f"STATUS 0x{status.data:x} after rst_n"
     tags = {tag for edge, tag in sop_tags(bench) if edge >= ready}
-    allowed = {before.tag, reset.tag} if rst_n_first else {reset.tag}
-    assert tags <= allowed, f"tags {sorted(tags)} after the resets"
+    assert tags == {reset.tag}, f"tags {sorted(tags)} after the resets"
 
 
 @cocotb.test()

@@ -5,6 +5,7 @@ from crs_model import Profile
 from tb import apb as regs
 from tb.fields import rx_out_user
 from tb.plan import Plan
+from tb.scoreboard import HANDOFF_LEAD
 from tb.traffic import finish, random_profile, seed_for, setup
 from top_tx import tx_codewords
 
@@ -505,7 +506,11 @@ async def presetn_traffic(dut):
     lane = Lane(bench, registers)
     plan = Plan(bench, coder, build.reset_profile)
     actions = []
-    long = random_profile(build, rng, 21, n=rng.randint(build.n_max - 60, build.n_max), soft_en=0)
+    # the codeword and the message that start at presetn must stay open past the first accesses
+    # after it, so a build with short codewords takes the longest and a shorter presetn
+    roomy = build.n_max >= 20 * build.w
+    n = rng.randint(build.n_max - 60, build.n_max) if roomy else build.n_max
+    long = random_profile(build, rng, 21, n=n, soft_en=0)
     plan.commits.append((8, long, BOTH))
 
     async def begin(edge):
@@ -528,11 +533,12 @@ async def presetn_traffic(dut):
         if not number:
             plan.commits.append((index - 6, early, BOTH))
         held = plan.codeword(errors=rng.randint(0, long.t))
-        strobes.append((index, held, long if number else early))
+        held_end = index + (held["sop_idx"] + long.n - 1) // build.w
+        strobes.append((index, held, long if number else early, held_end))
         if number:
-            plan.commits.append((index + 16, after, BOTH))
+            plan.commits.append((held_end - 1, after, BOTH))
         else:
-            plan.assume(build.reset_profile, index + 16)
+            plan.assume(build.reset_profile, held_end - 1)
 
         async def preset(edge, number=number):
             aligned = cocotb.start_soon(lane.start_at(edge, then=24))
@@ -548,12 +554,12 @@ async def presetn_traffic(dut):
             else:
                 counts = registers.queue([(False, regs.PROF_NK, 0, 0xF), (False, regs.ID, 0, 0xF),
                                           (False, regs.STATUS, 0, 0xF)])
-            await ClockCycles(dut.clk, rng.randint(4, 8))
+            await ClockCycles(dut.clk, rng.randint(4, 8) if roomy else rng.randint(2, 4))
             await bench.reset_release(record)
             records = [await bench.apb_done(count) for count in counts]
             low = [e for e in bench.pready_low if e >= record.first]
             ready = max(low) + 1
-            lane.tx_commits.append((ready - 1, build.reset_profile))
+            lane.tx_commits.append((ready - HANDOFF_LEAD, build.reset_profile))
             if number:
                 lane.tx_commits.append((records[-1].edge, after))
             accesses.append((record, ready, records))
@@ -580,8 +586,10 @@ async def presetn_traffic(dut):
     counter_reads(bench)
 
     messages = board.tx.messages()
-    for (index, held, expected), (record, ready, records) in zip(strobes, accesses):
+    for (index, held, expected, held_end), (record, ready, records) in zip(strobes, accesses):
         edge = plan.start + index
+        assert ready - HANDOFF_LEAD < plan.start + held_end and records[-1].edge < plan.start + held_end, \
+            f"codeword at the presetn edge {edge} ended before the reset profile or the commit after it"
         low = [e for e in bench.pready_low if record.first <= e <= ready]
         assert low == list(range(record.first, ready)), f"apb_pready not low over the whole presetn at {edge}"
         assert records[0].edge == ready, f"first access after presetn at edge {records[0].edge}, pready rose at {ready}"
@@ -666,7 +674,8 @@ async def commit_latency_phases(dut):
 
                 async def held(edge, p=profile, before=before, length=length):
                     async def hold():
-                        await bench.falling_after(edge - before)
+                        # the sink lowers m_axis_tx_tready three edges after it is asked to
+                        await bench.falling_after(edge - before - 2)
                         lane.hold = True
                         await bench.falling_after(edge + length)
                         lane.hold = False
@@ -719,7 +728,8 @@ async def status_after_presetn(dut):
     plan = Plan(bench, coder, long, lead=0)
     plan.codeword(errors=rng.randint(0, long.t))
     held = plan.codeword(errors=rng.randint(0, long.t))
-    plan.assume(build.reset_profile, held["index"] + 16)
+    held_end = held["index"] + (held["sop_idx"] + long.n - 1) // build.w
+    plan.assume(build.reset_profile, held_end - 1)
     for _ in range(4):
         plan.codeword(errors=rng.randint(0, build.reset_profile.t))
     plan.filler()
@@ -738,6 +748,7 @@ async def status_after_presetn(dut):
     read = await status
     await traffic
     board = await finish(bench, registers, coder)
+    assert read.edge - 2 < plan.start + held_end, "codeword at presetn ended before the first access after it"
     check_rx_tags(plan)
     counter_reads(bench)
     assert read.data >> 16 & 3 == 3, f"STATUS 0x{read.data:x} in the first cycle after presetn shows no pending profile"

@@ -37,6 +37,7 @@ IRQ_OVERRUN = 1 << 3
 
 HBANK_BASE = (0x1000, 0x2000)
 STATUS_BANK_VALID = 18
+STATUS_LAG = 2
 
 DIRECTIONS = ("rx", "tx")
 
@@ -58,9 +59,11 @@ class RegModel:
         self.banks = [BankRegisters() for _ in range(BANKS)]
         self.reset()
 
-    def reset(self, datapath=True):
-        """Both resets by default, as at power-on. With datapath cleared, presetn alone: the datapath
-        takes the reset profile at its next boundary, so both directions show it pending."""
+    def reset(self, datapath=True, edge=None):
+        """Both resets by default, as at power-on. With datapath cleared, presetn alone, seen at
+        `edge`: the datapath takes the reset profile at its next boundary, so both directions show
+        it pending. The committed profiles are reset in either case, so attached datapath models
+        take the reset profile at their next release from rst_n."""
         reset_profile = self.build.reset_profile
         self.prof_nk = reset_profile.nk_word()
         self.prof_ctl = reset_profile.ctl_word()
@@ -75,6 +78,8 @@ class RegModel:
         else:
             self._pending = {d: reset_profile for d in DIRECTIONS}
         self.last_commit = None
+        for model in self._models.values():
+            model.registers_reset(edge, reset_profile)
 
         # bank contents survive presetn, the valid bits do not
         for index, bank in enumerate(self.banks):
@@ -99,6 +104,16 @@ class RegModel:
         for direction in DIRECTIONS:
             self._current[direction] = self._committed[direction]
             self._pending[direction] = None
+
+    def status(self, direction, edge=None):
+        """Current and pending profile that STATUS shows in a read completing at `edge`: the
+        commits, starts and ends of edge - 2 and earlier. Without an edge, the latest state."""
+        model = self._models.get(direction)
+        if model is None:
+            return self._current[direction], self._pending[direction]
+        if edge is None:
+            return model.current_profile, model.pending
+        return model.status(edge - STATUS_LAG)
 
     def current(self, direction):
         model = self._models.get(direction)
@@ -135,9 +150,11 @@ class RegModel:
         if addr == PROF_CTL:
             return self.prof_ctl, False
         if addr == STATUS:
-            value = self.current("rx").tag & 0xFF | (self.current("tx").tag & 0xFF) << 8
-            value |= int(self.pending("rx") is not None) << 16
-            value |= int(self.pending("tx") is not None) << 17
+            rx_current, rx_pending = self.status("rx", edge)
+            tx_current, tx_pending = self.status("tx", edge)
+            value = rx_current.tag & 0xFF | (tx_current.tag & 0xFF) << 8
+            value |= int(rx_pending is not None) << 16
+            value |= int(tx_pending is not None) << 17
             for index, bank in enumerate(self.banks):
                 value |= int(bank.valid) << (STATUS_BANK_VALID + index)
             return value, False

@@ -72,6 +72,8 @@ class RxModel:
         self._codewords = []
         self._rejected = []
         self._codes = {}
+        self._held = False
+        self._trail = [(None, current_profile, None)]
         self.headers = HeaderSide(build)
 
     # profile state
@@ -85,6 +87,13 @@ class RxModel:
         if self._commits:
             return self._commits[-1][1]
         return self._pending
+
+    def status(self, edge):
+        """Current and pending profile after the commits, starts and ends of `edge` and earlier."""
+        self.finish(edge)
+        for at, current, pending in reversed(self._trail):
+            if at is None or at <= edge:
+                return current, pending
 
     @property
     def open_codeword(self):
@@ -102,6 +111,13 @@ class RxModel:
 
     # input
     def beat(self, edge, hard, levels, sop=False, sop_idx=0, kind=0):
+        # a beat is only accepted once rst_n is released
+        if self._held:
+            self.release(edge)
+        self._beat(edge, hard, levels, sop, sop_idx, kind)
+        self._mark(edge)
+
+    def _beat(self, edge, hard, levels, sop, sop_idx, kind):
         w, m = self.build.w, self.build.m
         if self._time is not None and edge <= self._time:
             raise ValueError(f"beat at edge {edge} is not after edge {self._time}")
@@ -162,8 +178,28 @@ class RxModel:
             self._open = None
         self._current = self.last_committed
         self._pending = None
+        self._held = True
         self.headers.reset(edge)
         self._time = edge if self._time is None else max(self._time, edge)
+        self._mark(edge)
+
+    def release(self, edge):
+        """rst_n released at `edge`: the last committed profile becomes current, nothing is pending."""
+        self._advance(edge)
+        self._current = self.last_committed
+        self._pending = None
+        self._held = False
+        self._mark(edge)
+
+    def registers_reset(self, edge, profile):
+        """presetn seen at `edge`: the committed profile returns to `profile`. A datapath held in
+        rst_n takes it at its release, a running one keeps its current and pending profiles."""
+        if edge is not None:
+            self._advance(edge)
+        self.last_committed = profile
+        if self._held:
+            self._current = profile
+        self._mark(edge if edge is not None else self._time)
 
     # output
     def outputs(self):
@@ -202,6 +238,11 @@ class RxModel:
             self._codes[key] = RsCode(self.build, profile)
         return self._codes[key]
 
+    def _mark(self, edge):
+        state = (self._current, self._pending)
+        if edge is not None and self._trail[-1][1:] != state:
+            self._trail.append((edge, *state))
+
     def _adopt(self):
         if self._pending is not None:
             self._current = self._pending
@@ -216,6 +257,7 @@ class RxModel:
             # assumption: with nothing open the commit is taken at once, inside the two-cycle window
             if self._open is None:
                 self._adopt()
+            self._mark(commit_edge)
         self._idle_until(edge - 1)
 
     def _idle_until(self, edge):
@@ -243,6 +285,7 @@ class RxModel:
         out.tuser["nodata"] = 1
         self._beats.append(out)
         self._abort(out.tuser, "gap", edge)
+        self._mark(edge)
 
     def _abort(self, tuser, reason, edge):
         cw = self._open

@@ -17,6 +17,8 @@ class TxModel:
         self._records = []
         self._epoch = 0
         self._codes = {}
+        self._held = False
+        self._trail = [(None, current_profile, None)]
 
     @property
     def current_profile(self):
@@ -27,6 +29,13 @@ class TxModel:
         if self._commits:
             return self._commits[-1][1]
         return self._pending
+
+    def status(self, edge):
+        """Current and pending profile after the commits and message starts of `edge` and earlier."""
+        self.finish(edge)
+        for at, current, pending in reversed(self._trail):
+            if at is None or at <= edge:
+                return current, pending
 
     def commit(self, edge, profile):
         if self._time is not None and edge < self._time:
@@ -39,6 +48,8 @@ class TxModel:
             raise ValueError(f"beat at edge {edge} is not after edge {self._time}")
         if len(symbols) != self.build.w:
             raise ValueError("a beat holds W symbols")
+        if self._held:
+            self.release(edge)
         self._advance(edge)
         self._time = edge
         for symbol in symbols:
@@ -53,6 +64,7 @@ class TxModel:
                 message["end_edge"] = edge
                 message["codeword"] = self._code(message["profile"]).encode(message["symbols"])
                 self._message = None
+        self._mark(edge)
 
     def finish(self, edge):
         self._advance(edge + 1)
@@ -66,8 +78,28 @@ class TxModel:
             self._message = None
         self._current = self.last_committed
         self._pending = None
+        self._held = True
         self._epoch += 1
         self._time = edge if self._time is None else max(self._time, edge)
+        self._mark(edge)
+
+    def release(self, edge):
+        """rst_n released at `edge`: the last committed profile becomes current, nothing is pending."""
+        self._advance(edge)
+        self._current = self.last_committed
+        self._pending = None
+        self._held = False
+        self._mark(edge)
+
+    def registers_reset(self, edge, profile):
+        """presetn seen at `edge`: the committed profile returns to `profile`. A datapath held in
+        rst_n takes it at its release, a running one keeps its current and pending profiles."""
+        if edge is not None:
+            self._advance(edge)
+        self.last_committed = profile
+        if self._held:
+            self._current = profile
+        self._mark(edge if edge is not None else self._time)
 
     def codewords(self):
         return [(r["profile"].tag, list(r["codeword"])) for r in self._records if "codeword" in r]
@@ -103,6 +135,11 @@ class TxModel:
             self._codes[key] = RsCode(self.build, profile)
         return self._codes[key]
 
+    def _mark(self, edge):
+        state = (self._current, self._pending)
+        if edge is not None and self._trail[-1][1:] != state:
+            self._trail.append((edge, *state))
+
     def _adopt(self):
         if self._pending is not None:
             self._current = self._pending
@@ -110,8 +147,9 @@ class TxModel:
 
     def _advance(self, edge):
         while self._commits and self._commits[0][0] < edge:
-            _, profile = self._commits.pop(0)
+            commit_edge, profile = self._commits.pop(0)
             self._pending = profile
             self.last_committed = profile
             if self._message is None:
                 self._adopt()
+            self._mark(commit_edge)

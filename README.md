@@ -96,7 +96,7 @@ figures in `dv/coverage_report/misses.tsv`.
 |---|---|---|---|
 | input stalls on the large build at full rate | none | 0 cycles without tready over 1,273 back-to-back beats and 35 random commits | `make test` (`test_large_line_rate`) |
 | release latency of every beat and codeword end | exactly 1,024 cycles | 1,024 minimum and maximum | `make test` (`test_large_line_rate`) |
-| commit taking effect, transmit side busy, idle or held by backpressure | within two codeword times | worst 1.08 codeword times, a transmit commit held by backpressure (13 cycles without the 10 in which `m_axis_tx_tready` was low, at most 2.00 codeword times with them); receive worst 1.00, transmit busy worst 1.00, transmit idle within 2 cycles; 49 receive and 53 transmit commits | `make test` (`test_large_profile_latency`, `test_large_profile_switches`) |
+| commit taking effect, transmit side busy, idle or held by backpressure | within two codeword times | worst 1.06 codeword times, a transmit commit held by backpressure (18 cycles without the 20 in which `m_axis_tx_tready` was low, at most 3.20 codeword times with them); receive worst 1.00, transmit busy worst 1.00, transmit idle within 2 cycles; 49 receive and 53 transmit commits | `make test` (`test_large_profile_latency`, `test_large_profile_switches`) |
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
@@ -182,23 +182,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   cycles in which `m_axis_tx_tready` holds the output, because no symbol moves
   in them. A hold longer than about one codeword time would carry any commit
   past two codeword times of wall clock.
-- When `rst_n` is released while `presetn` is asserted, the datapaths take the
-  reset profile at once instead of the last profile committed before
-  `presetn`, so the codewords and transmit messages that start before the
-  release of `presetn` use the reset profile's n and k.
-  `test_large_rst_n_inside_presetn` shows it and is marked as an expected
-  failure. The converse order, `presetn` released while `rst_n` is asserted,
-  passes.
-- The interface specification does not say at which edge a `STATUS` read
-  samples the datapaths' state. The model shows an adoption at a codeword
-  boundary to a read that completes at the same edge, while the design still
-  shows the profile pending at that edge and at the next one. Only the small
-  build's profile cases meet this, so `test_small_profile_presetn` and
-  `test_small_profile_latency` are marked as expected failures. They also keep
-  assumptions of the large build: the `presetn` cases expect the reset profile
-  no earlier than 16 cycles after `presetn`, and the latency case needs 6 of
-  its 8 commits under a held `m_axis_tx_tready` and gets 5. The switch and
-  commit-at-start cases pass on both builds.
+- The scoreboard hands the reset profile to the datapaths as a commit at the
+  release of `presetn` inside the block, five edges before the first access
+  can complete. The register-block bench puts the commit pulse two edges
+  later, and `test_small_profile_presetn` passes with either edge, so no case
+  pins down the edge of the handover.
 - In the soft overload test a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock at the ports, so the
   second case is not known to be provoked at the top level. The headers of that
