@@ -189,6 +189,10 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   can complete. The register-block bench puts the commit pulse two edges
   later, and `test_small_profile_presetn` passes with either edge, so no case
   pins down the edge of the handover.
+- The transmit model adopts a pending profile at the end of a message only
+  when the next symbol arrives. A message that ends on a beat boundary with
+  no input after it would leave the profile pending in the model, and no case
+  reads `STATUS` in that state, so the design's adoption there is not checked.
 - In the soft overload test a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock at the ports, so the
   second case is not known to be provoked at the top level. The headers of that
