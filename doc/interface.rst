@@ -657,8 +657,9 @@ both set.
 Resets
 ------
 
-Both resets assert asynchronously and are released inside the block on a clock
-edge.
+Both resets assert asynchronously and are released inside the block at the
+second rising edge of ``clk`` at which the port is sampled high. Edges after
+the release below are counted from that edge.
 
 ``rst_n`` resets both datapaths. Codewords in flight are discarded, soft work is
 abandoned, and the receive output stays low from the assertion until the first
@@ -672,11 +673,12 @@ survive ``rst_n``.
 reset profile, counters and interrupt status clear, and ``apb_pready`` is low
 from the assertion until the fourth rising edge of ``clk`` after the release,
 so no transfer is accepted meanwhile. Those cycles hand the reset profile to
-both datapaths, so the first ``STATUS`` read already shows it pending (or
-adopted, on a direction that was idle). Both datapaths keep running. Codewords in flight keep their
-profiles, and each direction adopts the reset profile at its next codeword
-boundary as if it had been committed at the release. Events released while the
-register block is in reset are not counted.
+both datapaths as a commit to both directions whose access completes at the
+second edge after the release, so the first ``STATUS`` read already shows it
+pending (or adopted, on a direction that was idle). Both datapaths keep
+running. Codewords in flight keep their profiles, and each direction adopts
+the reset profile by the rules of a commit. Events released while the register
+block is in reset are not counted.
 
 The committed profiles belong to the register block and are reset with it, so
 no profile survives an interval in which both resets are asserted. A datapath
