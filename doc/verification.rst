@@ -128,19 +128,33 @@ first cycle in which the port accepts one after the reset ends.
        profile. ``test_large_reset_in_search``: the next headers wait on the
        bus for tready and decode normally.
    * - ``rst_n``, transmit
-     - ``test_encoder.py`` (``datapath_reset``, three times in mid-message
+     - ``test_top.py::test_large_tx_resets`` (``resets``, twice in
+       mid-message under random backpressure and a committed profile other
+       than the reset one, the second time while ``m_axis_tx_tready`` holds
+       the output and a later commit is still pending),
+       ``test_encoder.py`` (``datapath_reset``, three times in mid-message
        with backpressure)
-     - ``datapath_reset``: a message is transferred in the first cycle of
+     - ``resets``: ``s_axis_tx_tvalid`` is high from the release, and a
+       message is transferred in the first cycle of ``s_axis_tx_tready``, at
+       most four cycles after the release. No symbol of the broken message
+       leaves after the assertion, and the next message is encoded under the
+       last committed profile and checked with galois and reedsolo.
+       ``datapath_reset``: a message is transferred in the first cycle of
        ``s_axis_tx_tready`` and encoded under the reloaded profile
    * - ``presetn``
      - ``test_top.py::test_large_resets`` (``resets_presetn``, asserted at a
-       receive strobe), ``test_top.py::test_large_profile_presetn``,
+       receive strobe), ``test_top.py::test_large_tx_resets`` (``resets``,
+       in mid-message, which keeps its profile while the next message takes
+       the reset profile), ``test_top.py::test_large_profile_presetn``,
        ``test_top.py::test_large_status_after_presetn``,
        ``test_top_header.py::test_large_presetn_at_strobe``,
        ``test_regs.py`` (``presetn_mid_traffic``), ``test_hbank.py``
        (``presetn_keeps_contents``)
-     - ``resets_presetn``: a read queued during the reset completes at the
-       first edge of ``apb_pready``. ``test_large_status_after_presetn``: a
+     - ``resets_presetn`` and ``resets``: a read queued during the reset
+       completes at the first edge of ``apb_pready``.
+       ``test_large_presetn_ready_count``: that edge is no later than the
+       fifth rising edge after the release (expected failure, see below).
+       ``test_large_status_after_presetn``: a
        ``STATUS`` read is the first access. ``presetn_mid_traffic``: an access
        in the first ready cycle. ``presetn_keeps_contents``: a bank write in
        the first ready cycle while a search holds the bank, refused.
@@ -148,9 +162,14 @@ first cycle in which the port accepts one after the reset ends.
 Both orders of overlapping resets are run by
 ``test_top.py::test_large_presetn_inside_rst_n`` and
 ``test_large_rst_n_inside_presetn``, the second marked as an expected failure
-because it still checks an earlier rule of the interface specification. The transmit side meets ``rst_n`` alone
-only in its unit bench. At the top level it meets ``rst_n`` only inside the
-overlapping cases, where no transfer is checked in the first ready cycle.
+because it still checks an earlier rule of the interface specification.
+
+``test_top.py::test_large_presetn_ready_count`` asserts ``presetn`` four times
+with the block idle and counts the rising edges from its release at the port
+to the completion of a read queued during the reset. The first access
+completes at the seventh rising edge after the release, where the interface
+specification (section Resets) allows the fifth at most, so the test is marked as an expected failure
+and listed under known issues.
 
 Formal proofs
 -------------

@@ -72,6 +72,12 @@ def test_large_presetn_inside_rst_n():
     run("large", "top_control", "presetn_inside_rst_n")
 
 
+@pytest.mark.xfail(reason="apb_pready rises at the sixth rising edge after presetn is released at the port, "
+                          "where the interface specification gives the fourth")
+def test_large_presetn_ready_count():
+    run("large", "top_control", "presetn_ready_count")
+
+
 def test_large_commit_rules():
     run("large", "top_control", "commit_rules")
 
@@ -86,6 +92,10 @@ def test_large_registers():
 
 def test_large_tx():
     run("large", "top_tx", "transmit,loopback")
+
+
+def test_large_tx_resets():
+    run("large", "top_tx", "resets")
 
 
 def test_small_errors():

@@ -125,6 +125,28 @@ async def resets_presetn(dut):
 
 
 @cocotb.test()
+async def presetn_ready_count(dut):
+    bench, registers, coder = await setup(dut, seed_for(706), 4000)
+    rng = bench.rng
+    waits = []
+    for _ in range(4):
+        record = await bench.reset_assert("presetn")
+        (count,) = registers.queue([(False, regs.ID, 0, 0xF)])
+        await ClockCycles(dut.clk, rng.randint(2, 8))
+        await bench.reset_release(record)
+        access = await bench.apb_done(count)
+        low = [e for e in bench.pready_low if e >= record.first]
+        assert low == list(range(record.first, access.edge)), f"apb_pready low at {low}, access at {access.edge}"
+        waits.append(access.edge - record.release)
+        await ClockCycles(dut.clk, rng.randint(3, 9))
+    bench.log.info(f"first access after presetn at {waits} edges, counted from the first edge after the release")
+
+    # the fourth rising edge after the release is edge release + 3, so pready is high by release + 4
+    assert max(waits) <= 4, f"first access after presetn {max(waits)} edges after the release, expected at most 4"
+    await finish(bench, registers, coder, settle=10, check_tx=False)
+
+
+@cocotb.test()
 async def commit_rules(dut):
     bench, registers, coder = await setup(dut, seed_for(801), 30000)
     build, rng = bench.build, bench.rng

@@ -1,6 +1,9 @@
+import random
+
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+import reedsolo
+from cocotb.triggers import ClockCycles, RisingEdge
 from crs_model import channel
 
 from tb import apb as regs
@@ -118,3 +121,245 @@ async def loopback(dut):
             decoded += 1
     bench.log.info(f"loopback: {decoded} of {len(expected)} codewords restored, "
                    f"errors {[e for _, e in expected]}, t {profile.t}")
+
+
+class TxTraffic:
+    """Transmit input kept topped up, random input gaps and output backpressure that can be
+    switched off, and the transmit handshake levels seen at every edge."""
+
+    def __init__(self, bench, gaps=0.1, backpressure=0.3):
+        self.bench = bench
+        self.rng = random.Random(bench.rng.randrange(1 << 30))
+        self.gaps = gaps
+        self.backpressure = backpressure
+        self.steady = False
+        self.hold = False
+        self.feeding = True
+        self.levels = {name: set() for name in ("in_valid", "in_ready", "out_valid", "out_ready")}
+        bench.tx_source.set_pause_generator(self._input_gaps())
+        bench.tx_sink.set_pause_generator(self._output_pauses())
+        cocotb.start_soon(self._feed())
+        cocotb.start_soon(self._watch())
+
+    def _input_gaps(self):
+        while True:
+            yield not self.steady and self.rng.random() < self.gaps
+
+    def _output_pauses(self):
+        while True:
+            yield self.hold or self.rng.random() < self.backpressure
+
+    async def _feed(self):
+        bench = self.bench
+        while self.feeding:
+            if bench.tx_source.count() < 2:
+                bench.tx_send([self.rng.randrange(1 << bench.m) for _ in range(8 * bench.w)])
+            await RisingEdge(bench.dut.clk)
+
+    async def _watch(self):
+        dut = self.bench.dut
+        signals = dict(in_valid=dut.s_axis_tx_tvalid, in_ready=dut.s_axis_tx_tready,
+                       out_valid=dut.m_axis_tx_tvalid, out_ready=dut.m_axis_tx_tready)
+        while True:
+            await RisingEdge(dut.clk)
+            edge = self.bench.now()
+            for name, signal in signals.items():
+                if int(signal.value):
+                    self.levels[name].add(edge)
+
+    def held(self, edge):
+        return edge in self.levels["out_valid"] and edge not in self.levels["out_ready"]
+
+    def accepted(self, since):
+        return self.bench.w * sum(1 for edge, _ in self.bench.tx_in if edge >= since)
+
+    def sent(self, since):
+        return self.bench.w * sum(1 for edge, _, _ in self.bench.tx_out if edge >= since)
+
+
+class Encoder:
+    """Systematic codewords from galois, each cross-checked against reedsolo."""
+
+    def __init__(self, code, build):
+        self.code = code
+        self.fcr = build.fcr
+        reedsolo.init_tables(prim=build.poly, generator=2, c_exp=build.m)
+        self._generators = {}
+
+    def encode(self, message, profile):
+        parity = profile.n - profile.k
+        if parity not in self._generators:
+            self._generators[parity] = reedsolo.rs_generator_poly(parity, fcr=self.fcr, generator=2)
+        word = self.code.encode(message, profile.n, profile.k)
+        other = reedsolo.rs_encode_msg(message, parity, fcr=self.fcr, generator=2, gen=self._generators[parity])
+        assert word == list(other), f"galois and reedsolo disagree on a codeword of {profile}"
+        return word
+
+
+def tx_expected(bench, encoder, since, until, profile_at):
+    """Transmit stream of the symbols accepted in [since, until), cut into messages that take
+    profile_at(edge of their first symbol): the codeword of every whole message, then the
+    symbols of an open one. Returns the stream, its codeword starts and the messages."""
+    accepted = [(edge, symbol) for edge, beat in bench.tx_in if since <= edge < until for symbol in beat]
+    stream, starts, messages = [], {}, []
+    position = 0
+    while position < len(accepted):
+        profile = profile_at(accepted[position][0])
+        part = accepted[position:position + profile.k]
+        symbols = [symbol for _, symbol in part]
+        whole = len(part) == profile.k
+        messages.append(dict(profile=profile, start_edge=part[0][0], end_edge=part[-1][0] if whole else None,
+                             first=len(stream), last=len(stream) + profile.n - 1))
+        starts[len(stream)] = profile.tag
+        stream.extend(encoder.encode(symbols, profile) if whole else symbols)
+        position += profile.k
+    return stream, starts, messages
+
+
+def tx_compare(bench, stream, starts, since, until):
+    """m_axis_tx transfers in [since, until) against the expected stream, beat by beat from its
+    first symbol. Returns the number of symbols that left."""
+    w, m = bench.w, bench.m
+    seen = [(edge, data, raw) for edge, data, raw in bench.tx_out if since <= edge < until]
+    for index, (edge, data, raw) in enumerate(seen):
+        base = index * w
+        symbols = stream[base:base + w]
+        assert len(symbols) == w, f"m_axis_tx edge {edge}: beat {index} of the stream since edge {since} " \
+                                  f"was never sent in, {len(stream)} symbols expected"
+        user = dict(sop=0, sop_idx=0, tag=0)
+        for offset in range(w):
+            if base + offset in starts:
+                user = dict(sop=1, sop_idx=offset, tag=starts[base + offset])
+        got, got_user = unpack_symbols(data, m, w), tx_out_user(raw)
+        wrong = [j for j in range(w) if got[j] != symbols[j]]
+        assert not wrong, f"m_axis_tx edge {edge}: beat {index} of the stream since edge {since} differs " \
+                          f"in {len(wrong)} symbols, first at {wrong[0]}"
+        assert got_user == user, f"m_axis_tx edge {edge}: tuser {got_user}, expected {user}"
+    return len(seen) * w
+
+
+async def until(bench, condition, limit, what):
+    for _ in range(limit):
+        if condition():
+            return bench.now()
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError(f"{what}: not reached within {limit} cycles")
+
+
+@cocotb.test()
+async def resets(dut):
+    bench, registers, coder = await setup(dut, seed_for(903), 40000)
+    build, rng = bench.build, bench.rng
+    w = build.w
+    reset = build.reset_profile
+    encoder = Encoder(coder.galois, build)
+    first = random_profile(build, rng, 180, soft_en=0)
+    second = random_profile(build, rng, 181, n=rng.randint(build.n_max - 40, build.n_max), soft_en=0)
+    await registers.commit(first, regs.COMMIT_TX)
+    await ClockCycles(dut.clk, 4)
+    traffic = TxTraffic(bench)
+
+    def inside(since, profile, done, margin):
+        count = traffic.accepted(since)
+        return count // profile.k >= done and 2 * w <= count % profile.k <= profile.k - margin * w
+
+    async def released(record):
+        await until(bench, lambda: any(edge >= record.first for edge, _ in bench.tx_in), 64,
+                    "first transfer after rst_n")
+        traffic.steady = False
+
+    # rst_n in mid-message, the input held valid from before the assertion
+    await until(bench, lambda: traffic.sent(0) >= 2 * first.n, 3000, "two codewords out before rst_n")
+    traffic.steady = True
+    await until(bench, lambda: inside(0, first, 2, 4), 200, "mid-message before rst_n")
+    first_reset = await bench.reset_assert("rst_n")
+    await ClockCycles(dut.clk, rng.randint(2, 12))
+    await bench.reset_release(first_reset)
+    await released(first_reset)
+
+    # rst_n while m_axis_tx_tready holds the output, with a commit still pending on the open message
+    since = first_reset.first
+    await until(bench, lambda: traffic.sent(since) >= 2 * first.n, 3000, "two codewords out after rst_n")
+    traffic.steady = True
+    await until(bench, lambda: inside(since, first, 2, 8), 200, "mid-message before the hold")
+    traffic.hold = True
+    await until(bench, lambda: all(traffic.held(bench.now() - j) for j in range(1, 4)), 64, "held output")
+    commit = await registers.commit(second, regs.COMMIT_TX)
+    second_reset = await bench.reset_assert("rst_n")
+    await ClockCycles(dut.clk, 2)
+    traffic.hold = False
+    await ClockCycles(dut.clk, rng.randint(1, 10))
+    await bench.reset_release(second_reset)
+    await released(second_reset)
+
+    # presetn in mid-message, an access queued at once
+    since = second_reset.first
+    await until(bench, lambda: traffic.sent(since) >= 2 * second.n, 3000, "two codewords out before presetn")
+    await until(bench, lambda: inside(since, second, 2, 16), 400, "mid-message before presetn")
+    preset = await bench.reset_assert("presetn")
+    (count,) = registers.queue([(False, regs.PROF_NK, 0, 0xF)])
+    await ClockCycles(dut.clk, rng.randint(2, 6))
+    await bench.reset_release(preset)
+    access = await bench.apb_done(count)
+    await until(bench, lambda: traffic.accepted(preset.first) >= second.k + 3 * reset.k + w, 3000,
+                "three messages after presetn")
+    traffic.feeding = False
+    await tx_quiet(bench)
+    await finish(bench, registers, coder)
+
+    # resets and the first transfer after each rst_n
+    # The specification bounds the rise of tready after rst_n for the receive input only. The
+    # transmit input is held to the same four cycles, since an empty encoder has nothing to wait for.
+    for record, held in ((first_reset, False), (second_reset, True)):
+        where = f"rst_n from edge {record.first} to {record.release - 1}"
+        rise = min(edge for edge in traffic.levels["in_ready"] if edge >= record.first)
+        assert rise >= record.release, f"{where}: s_axis_tx_tready high at edge {rise}"
+        assert rise - record.release <= 4, f"{where}: s_axis_tx_tready rose {rise - record.release} cycles after"
+        assert all(edge in traffic.levels["in_valid"] for edge in range(record.release, rise + 1)), \
+            f"{where}: s_axis_tx_tvalid was not held high from the release to the first ready cycle"
+        after = [edge for edge, _ in bench.tx_in if edge >= record.first]
+        assert after[0] == rise, f"{where}: first transfer at edge {after[0]}, tready rose at {rise}"
+        assert not [edge for edge, _, _ in bench.tx_out if record.first <= edge <= rise], \
+            f"{where}: m_axis_tx transfer between the assertion and the first input after it"
+        if held:
+            assert traffic.held(record.first - 1) and record.first not in traffic.levels["out_ready"], \
+                f"{where}: the output was not held by m_axis_tx_tready at the assertion"
+        bench.log.info(f"{where}: s_axis_tx_tready rose at {rise}, {rise - record.release} cycles after the release"
+                       + (", output held at the assertion" if held else ""))
+    low = set(bench.pready_low)
+    ready = next(edge for edge in range(preset.first, bench.edge + 1) if edge not in low)
+    assert ready >= preset.release, f"apb_pready high at edge {ready}, inside presetn"
+    assert access.edge == ready, f"access queued in presetn completed at edge {access.edge}, pready rose at {ready}"
+    assert access.data == regs.nk_word(reset), f"shadow 0x{access.data:x} after presetn"
+    moving = [edge for edge, _ in bench.tx_in if preset.first <= edge < ready]
+    moving += [edge for edge, _, _ in bench.tx_out if preset.first <= edge < ready]
+    assert moving, "no transmit transfer while the register block was in reset"
+    bench.log.info(f"presetn from edge {preset.first} to {preset.release - 1}: first access at {ready}, "
+                   f"{len(moving)} transmit transfers meanwhile")
+
+    # streams between the resets, against galois and reedsolo
+    epochs = [(0, first_reset.first, lambda edge: first, None),
+              (first_reset.first, second_reset.first, lambda edge: first, first),
+              (second_reset.first, bench.edge + 1, lambda edge: second if edge < preset.first else reset, second)]
+    for number, (since, until_edge, profile_at, expected) in enumerate(epochs):
+        stream, starts, messages = tx_expected(bench, encoder, since, until_edge, profile_at)
+        left = tx_compare(bench, stream, starts, since, until_edge)
+        out = [message for message in messages if message["end_edge"] is not None and message["last"] < left]
+        assert out, f"no whole codeword left m_axis_tx from edge {since}"
+        if number < 2:
+            assert messages[-1]["end_edge"] is None, f"rst_n at edge {until_edge} met no open message"
+        if expected is not None:
+            assert messages[0]["profile"] == expected and starts[0] == expected.tag, \
+                f"first message after the rst_n at edge {since} not under tag {expected.tag}"
+            assert out[0] is messages[0], f"first codeword after the rst_n at edge {since} did not leave whole"
+        bench.log.info(f"transmit from edge {since}: {len(messages)} messages, {len(out)} codewords out "
+                       f"and checked, tags {[message['profile'].tag for message in messages]}")
+        if number == 1:
+            broken = messages[-1]
+            assert broken["start_edge"] < commit.edge, "the commit before the second rst_n met no open message"
+    flight = [message for message in messages if message["start_edge"] < preset.first][-1]
+    assert flight["end_edge"] is not None and flight["end_edge"] > ready + 2, \
+        f"message open at presetn ended at edge {flight['end_edge']}, too close to the release at {ready}"
+    following = messages[messages.index(flight) + 1]
+    assert following["profile"] == reset and following["last"] < left, \
+        "message after presetn not under the reset profile or not sent out"

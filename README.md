@@ -190,6 +190,14 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   committed before `presetn`, so it fails and is marked as an expected
   failure until the test follows the specification. The converse order,
   `presetn` released while `rst_n` is asserted, passes.
+- The interface specification (section Resets) keeps `apb_pready` low until
+  the fourth rising edge of `clk` after `presetn` is released. At the ports it
+  rises at the sixth, so the first access after `presetn` completes at the
+  seventh rising edge after the release. The count matches only when it starts
+  from the release inside the block, two edges after the port, which the
+  specification does not state. `test_large_presetn_ready_count` counts from
+  the port and is marked as an expected failure until the specification or the
+  design is changed. No other test depends on the count.
 - The interface specification (section Registers, `STATUS`) now states that
   a read that completes at edge r shows the commits and codeword starts of
   edge r − 2 and earlier, which is what the design does. The model still
