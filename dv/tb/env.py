@@ -263,8 +263,11 @@ class Bench:
             while True:
                 yield rng.random() < prob
 
-        self.tx_source.set_pause_generator(pattern(source_prob) if source_prob else None)
-        self.tx_sink.set_pause_generator(pattern(sink_prob) if sink_prob else None)
+        # a generator that is replaced leaves its last value behind, so no pause is cleared here
+        for port, prob in ((self.tx_source, source_prob), (self.tx_sink, sink_prob)):
+            port.set_pause_generator(pattern(prob) if prob else None)
+            if not prob:
+                port.pause = False
 
     async def tx_wait(self, cycles=64):
         await self.tx_source.wait()

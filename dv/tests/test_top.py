@@ -5,6 +5,7 @@ import pytest
 
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
+ROOT = DV.parent
 
 # cocotb hands this process's sys.path to the simulator, so the bench and the model go on it here
 for path in (DV / "model", DV, HERE):
@@ -15,6 +16,7 @@ from common import runner  # noqa: E402
 
 # assertion rewriting of galois breaks its numba kernels, so only the test modules are rewritten
 ENV = {"COCOTB_REWRITE_ASSERTION_FILES": "top_*.py"}
+HEADER_ENV = {"NUMBA_CACHE_DIR": str(ROOT / "build" / "hdr_dv" / "numba")}
 
 BUILDS = {
     "large": dict(runner.LARGE, RESET_N=544, RESET_K=514, RESET_TAG=0),
@@ -28,9 +30,9 @@ def sources():
     return paths
 
 
-def run(build, module, testcase, seed=1):
+def run(build, module, testcase, seed=1, extra_env=None):
     runner.run("crs_rsfec_top", module, HERE, sources(), f"top_{build}", parameters=BUILDS[build],
-               testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build})
+               testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build} | (extra_env or {}))
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
@@ -98,6 +100,22 @@ def test_small_framing():
 
 def test_small_tx():
     run("small", "top_tx", "transmit,loopback")
+
+
+def test_small_soak():
+    run("small", "top_soak", "soak", extra_env=HEADER_ENV)
+
+
+@pytest.mark.xfail(reason="m_axis_rx_tvalid is still high with a beat at the first rising edge after rst_n is "
+                          "asserted, where the receive output must be low from the assertion")
+def test_small_rst_n_output():
+    run("small", "top_soak", "rst_n_output", extra_env=HEADER_ENV)
+
+
+@pytest.mark.xfail(reason="apb_pready rises at the sixth rising edge after the first edge that sees presetn high, "
+                          "two edges later than the fourth rising edge after the release")
+def test_small_presetn_pready():
+    run("small", "top_soak", "presetn_pready", extra_env=HEADER_ENV)
 
 
 def test_large_profile_switches():

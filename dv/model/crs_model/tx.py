@@ -15,6 +15,7 @@ class TxModel:
         self._time = None
         self._message = None
         self._records = []
+        self._dropped = []
         self._epoch = 0
         self._codes = {}
 
@@ -63,6 +64,7 @@ class TxModel:
         self._advance(edge)
         if self._message is not None:
             self._records.remove(self._message)
+            self._dropped.append(self._message)
             self._message = None
         self._current = self.last_committed
         self._pending = None
@@ -78,13 +80,15 @@ class TxModel:
                      codeword=list(r.get("codeword", [])))
                 for r in self._records]
 
-    def out_beats(self):
-        """Full output beats known so far in the current stream, as (symbols, tuser) pairs."""
+    def out_beats(self, epoch=None):
+        """Full output beats known so far in one stream, the current one by default, as (symbols,
+        tuser) pairs. An earlier stream ends with the symbols of the message that rst_n cut."""
         w = self.build.w
+        epoch = self._epoch if epoch is None else epoch
         stream = []
         starts = {}
-        for record in self._records:
-            if record["epoch"] != self._epoch:
+        for record in self._records + self._dropped:
+            if record["epoch"] != epoch:
                 continue
             starts[len(stream)] = record["profile"].tag
             stream.extend(record.get("codeword", record["symbols"]))
