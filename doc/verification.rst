@@ -172,6 +172,30 @@ profile of a codeword end in the front end; and the profile adoption of the
 encoder. The newest-profile rule of the front end and the extension count per
 cycle of the search are checked only by the proofs.
 
+Top-level soak
+--------------
+
+``test_small_soak`` runs one long random schedule on the small build from a
+fixed seed. Profile commits to either direction or to both change n, t, eta,
+soft enable and the H bank, and some commits are refused. Both banks are
+programmed. Payload codewords carry up to t + eta errors, and hard failures come
+in runs of at most four, each followed by 31 successes per failure of the run.
+Headers are placed clear of the decoder's busy window, inside it and right
+after another header, so that decodes, timeouts and overruns all occur.
+Codewords hold up to eight idle cycles, the transmit side runs with random
+input gaps and ``m_axis_tx_tready`` backpressure, and ``rst_n`` alone and
+``presetn`` alone are each asserted five times in mid-traffic, with a receive
+beat waiting and an APB access queued for the first cycle after each release.
+Every output, status field, tag, counter and latency is compared with the
+model. The transmit output is compared over each stream between ``rst_n``
+assertions, and the Chase engine is taken as empty after ``rst_n``.
+
+Receive strobes and transmit message starts are kept clear of the release of
+``presetn``, and bank writes clear of profile changes, because the interface
+specification does not fix the edges at which those take effect. The receive
+beat that the design still releases at the first edge of each ``rst_n`` is set
+aside and reported, and is listed among the known issues.
+
 Coverage
 --------
 

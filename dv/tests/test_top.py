@@ -112,8 +112,8 @@ def test_small_rst_n_output():
     run("small", "top_soak", "rst_n_output", extra_env=HEADER_ENV)
 
 
-@pytest.mark.xfail(reason="apb_pready rises at the sixth rising edge after the first edge that sees presetn high, "
-                          "two edges later than the fourth rising edge after the release")
+@pytest.mark.xfail(reason="apb_pready is first high six edges after the first edge that sees presetn high, where "
+                          "the fourth rising edge after the release is at most four edges after it")
 def test_small_presetn_pready():
     run("small", "top_soak", "presetn_pready", extra_env=HEADER_ENV)
 

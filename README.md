@@ -199,6 +199,27 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   no earlier than 16 cycles after `presetn`, and the latency case needs 6 of
   its 8 commits under a held `m_axis_tx_tready` and gets 5. The switch and
   commit-at-start cases pass on both builds.
+- The receive output still carries a beat at the first rising edge after
+  `rst_n` is asserted, although it must be low from the assertion. It shows
+  only when `rst_n` meets a live output, which no directed case does, and it
+  was seen on the small build (the large build was not run).
+  `test_small_rst_n_output` shows it and is marked as an expected failure, and
+  `test_small_soak` sets that one beat aside at each of its `rst_n` pulses and
+  checks every other output.
+- After `presetn`, `apb_pready` is first high at edge R + 6, where R is the
+  first edge that sees `presetn` high. The interface specification gives the
+  fourth rising edge after the release, which is R + 3 (R + 4 when counted
+  from R). `test_small_presetn_pready` shows it and is marked as an expected
+  failure. The scoreboard takes the window from the observed `apb_pready`, so
+  the other cases do not depend on it.
+- The interface specification does not say at which edge the in-use test of a
+  bank write samples the receive side's profile. A `CTRL` write that completes
+  one edge after the end of a codeword whose profile names the bank, and at the
+  edge of the next strobe, is refused by the design while the model takes the
+  bank as free. The soak therefore writes a bank valid again only when no
+  profile or header search can name it, and it keeps receive strobes and
+  transmit message starts clear of the release of `presetn`, whose handoff edge
+  is not fixed either.
 - In the soft overload test a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock at the ports, so the
   second case is not known to be provoked at the top level. The headers of that
