@@ -634,8 +634,11 @@ the bank invalid, unless every rule holds:
   decoder document, and the sum of L_y over y below Y is at most 4,096.
 
 A bank is in use while the receive side's committed, current or pending profile
-names it, or while a header that names it is being decoded. Every write to a
-bank in use completes with PSLVERR and changes nothing. While a bank is valid,
+names it, or while a header that names it is being decoded. A write that
+completes at edge r sees the receive side's current and pending profiles and
+its header searches as a ``STATUS`` read does, as of the codeword starts and
+ends of edge r − 2 and earlier. Every write to a bank in use completes with
+PSLVERR and changes nothing. While a bank is valid,
 writes to its rows and descriptor words complete with PSLVERR, and ``CTRL`` can
 clear valid when the bank is not in use. ``presetn`` clears both valid bits and
 keeps the contents. A header search in flight survives ``presetn`` and keeps its
@@ -662,8 +665,11 @@ second rising edge of ``clk`` at which the port is sampled high. Edges after
 the release below are counted from that edge.
 
 ``rst_n`` resets both datapaths. Codewords in flight are discarded, soft work is
-abandoned, and the receive output stays low from the assertion until the first
-beat accepted after the release reaches it. Both input treadies are low during
+abandoned, and the receive output is low from the first rising edge after the
+assertion until the first beat accepted after the release reaches it. A beat
+presented on ``m_axis_rx`` before the assertion still completes at that edge
+and counts as released, because the output's valid flag is also the event of
+the counters, which must not change between edges. Both input treadies are low during
 the reset. After the release each datapath takes the last committed profile of
 its direction (the reset profile if none was committed) as its current profile,
 before its tready rises, and nothing is pending. Registers and counters

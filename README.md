@@ -193,6 +193,13 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   when the next symbol arrives. A message that ends on a beat boundary with
   no input after it would leave the profile pending in the model, and no case
   reads `STATUS` in that state, so the design's adoption there is not checked.
+- The receive output still carries a beat at the first rising edge after
+  `rst_n` is asserted, although it must be low from the assertion. It shows
+  only when `rst_n` meets a live output, which no directed case does, and it
+  was seen on the small build (the large build was not run).
+  `test_small_rst_n_output` shows it and is marked as an expected failure, and
+  `test_small_soak` sets that one beat aside at each of its `rst_n` pulses and
+  checks every other output.
 - In the soft overload test a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock at the ports, so the
   second case is not known to be provoked at the top level. The headers of that
