@@ -80,7 +80,8 @@ Invariants
        ``test_top.py::test_large_errors`` (soft enable on every other profile,
        with 0 to t + 2 errors), ``test_top_chase.py`` (every beat of the soft
        traffic against the model)
-     - none
+     - ``crs_chase_chk`` (claims only for hard failures with soft decoding
+       enabled and eta above zero, merges only into hard failures)
    * - Output order and latency are fixed
      - ``test_top.py::test_large_line_rate`` (every beat released after
        exactly 1,024 cycles), the scoreboard of every top-level test (the
@@ -97,8 +98,12 @@ Invariants
      - ``crs_hdr_ctx_chk``, ``crs_hdr_dec_chk``, the ``hdr_ctx`` and
        ``hdr_search`` proofs
 
-No bound checker asserts the second invariant. It is checked only by the
-testbenches, against the model and against the engine's eligibility rule.
+The second invariant is asserted where the Chase engine decides to take a
+codeword. ``crs_chase_chk`` keeps the failure flag and profile of the last hard
+result of every queue entry and requires a failed hard decode with soft
+decoding enabled and eta above zero for every claim, and a failed hard decode
+for every merge. The soft queue writes any merge it is given, so its own
+checker does not repeat the rule.
 
 Resets
 ------
@@ -334,35 +339,61 @@ proof, which of its properties a checker also asserts as concurrent SVA.
      - Also asserted in the checker
      - Proved only
    * - ``delay_buffer``
-     - ``crs_delay_buffer_chk``: exact latency, row number and sideband of
-       every row, row order, no row before ``LATENCY`` cycles
-     - the symbols of a row
+     - ``crs_delay_buffer_chk``: exact latency, row number, sideband and
+       symbols of every row, row order, no row before ``LATENCY`` cycles
+     - none
    * - ``soft_queue``
      - ``crs_soft_queue_chk``: one result per fetch after ``FETCH_LATENCY``,
        probe answer equal to the entry state, merges only into live entries,
        no hard result over a merged entry, a merge that meets a fetch
-       dropped, exclusive acknowledge and drop
-     - the descriptor that a fetch returns, an acknowledged merge written
-       before the fetch, the timeout flag
+       dropped, exclusive acknowledge and drop, the descriptor that a fetch
+       returns (the last write to the entry), an acknowledged merge written
+       no later than the cycle of the fetch, the timeout flag set exactly
+       when the entry was claimed and not merged
+     - none (see below)
    * - ``hdr_ctx``
-     - ``crs_hdr_ctx_chk``: step limit, extension limit
-     - a request only below the extension limit
+     - ``crs_hdr_ctx_chk``: step limit, extension limit, a request only below
+       the extension limit
+     - none
    * - ``hdr_search``
-     - ``crs_hdr_dec_chk``: global count at most 4,096.
-       ``crs_hdr_ctx_chk``: each context within its limit
-     - the growth of the global count by the extensions of the cycle
+     - ``crs_hdr_dec_chk``: global count at most 4,096 and grown by exactly
+       the extensions of the cycle, each context count up by at most one a
+       cycle. ``crs_hdr_ctx_chk``: each context within its limit
+     - none
    * - ``regs``
      - ``crs_regs_chk``: one pulse per accepted commit and one after reset,
        profile outputs held between pulses
      - none
    * - ``rx_front``
      - ``crs_rx_front_chk``: the profile of a codeword end equals that of its
-       start
-     - the newest profile at every start, the change of the reported tag
+       start, the newest commit at every start, a change of the reported tag
+       to the newest commit
+     - none (see below)
    * - ``encoder``
      - ``crs_encoder_chk``: adoption at a message's first symbol and while
-       idle, profile held inside a message
-     - the pending register, the reported tag and pending flag
+       idle, profile held inside a message, the pending register (or, with
+       nothing pending, the current profile) equal to the newest commit, the
+       reported tag and pending flag one cycle behind the profile registers
+     - none
+
+The checkers keep their own records instead of following one tagged item. The
+delay-buffer checker keeps the symbols of each row by row number, and the
+soft-queue checker keeps, for each of the 256 entries, the descriptor last
+written, the claim and merge flags and whether the hard result has left the
+hard-result FIFO. The front-end and encoder checkers keep a copy of the newest
+commit, taken from the register block's profile at each commit pulse and at
+the first edge after ``rst_n``, which is what the proofs assume of the
+register block. The soft-queue bench drives no header merges, so the
+soft-queue checks of header merges run only in the top-level tests.
+
+Two checks are narrower than their proofs. The soft-queue checker compares the
+fetched descriptor only when the entry has an acknowledged merge or its hard
+result has left the hard-result FIFO, because the proof assumes that the hard
+result leaves the FIFO before the fetch, and a fetch of an entry without a
+result returns no defined descriptor. The front-end checker does not check the
+first tag copy after ``rst_edge_n`` is released, because the proof ties both
+resets together and that copy shows the current profile, which need not be the
+newest commit yet.
 
 Coverage
 --------

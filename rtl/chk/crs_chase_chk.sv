@@ -11,6 +11,13 @@ module crs_chase_chk
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
+    input logic                   chien_chase_valid_q,
+    input logic      [QIDX_W-1:0] chien_chase_entry_q,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the failure flag and profile are checked
+    input crs_desc_t              chien_chase_desc_q,
+    // verilator lint_on UNUSEDSIGNAL
+
     input logic              chase_queue_claim_valid_q,
     input logic [QIDX_W-1:0] chase_queue_claim_entry_q,
     input logic              chase_queue_merge_valid_q,
@@ -149,6 +156,36 @@ module crs_chase_chk
       chase_queue_merge_valid_q |-> claimed_q[chase_queue_merge_entry_q])
   else $error("merge for entry %0d, which holds no claim", chase_queue_merge_entry_q);
 
+  // soft decoding only of failed hard decodes
+  logic [QUEUE_DEPTH-1:0] hard_failed_q;
+  logic [QUEUE_DEPTH-1:0] soft_allowed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_failed_q  <= '0;
+      soft_allowed_q <= '0;
+    end else if (chien_chase_valid_q) begin
+      hard_failed_q[chien_chase_entry_q] <= chien_chase_desc_q.fail;
+      soft_allowed_q[chien_chase_entry_q] <= chien_chase_desc_q.prof.soft_en &&
+          (chien_chase_desc_q.prof.eta != '0);
+    end
+  end
+
+  claim_hard_failed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chase_queue_claim_valid_q |->
+      hard_failed_q[chase_queue_claim_entry_q] && soft_allowed_q[chase_queue_claim_entry_q])
+  else
+    $error(
+        "claim of entry %0d, whose hard decode did not fail with soft decoding on",
+        chase_queue_claim_entry_q
+    );
+
+  merge_hard_failed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chase_queue_merge_valid_q |-> hard_failed_q[chase_queue_merge_entry_q])
+  else $error("merge into entry %0d, whose hard decode succeeded", chase_queue_merge_entry_q);
+
   merge_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) chase_queue_merge_valid_q |-> !merge_open_q);
 
@@ -230,6 +267,9 @@ bind crs_chase crs_chase_chk #(
 ) u_crs_chase_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
+    .chien_chase_valid_q      (chien_chase_valid_q),
+    .chien_chase_entry_q      (chien_chase_entry_q),
+    .chien_chase_desc_q       (chien_chase_desc_q),
     .chase_queue_claim_valid_q(chase_queue_claim_valid_q),
     .chase_queue_claim_entry_q(chase_queue_claim_entry_q),
     .chase_queue_merge_valid_q(chase_queue_merge_valid_q),

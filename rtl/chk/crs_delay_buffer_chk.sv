@@ -1,7 +1,10 @@
 module crs_delay_buffer_chk
   import crs_pkg::*;
 #(
-    parameter int unsigned LATENCY = DELAY_BUF_LATENCY
+    parameter  int unsigned GF_M      = 10,
+    parameter  int unsigned BEAT_SYMS = 48,
+    parameter  int unsigned LATENCY   = DELAY_BUF_LATENCY,
+    localparam int unsigned SymsW     = BEAT_SYMS * GF_M
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -9,10 +12,12 @@ module crs_delay_buffer_chk
     // only the row number is checked
     input crs_marks_t                front_delay_marks_q,
     // verilator lint_on UNUSEDSIGNAL
+    input logic          [SymsW-1:0] front_delay_hard_q,
     input crs_row_side_t             in_side,
     input logic                      delay_out_valid_q,
     input logic          [ROW_W-1:0] delay_out_row_q,
-    input crs_row_side_t             delay_out_side_q
+    input crs_row_side_t             delay_out_side_q,
+    input logic          [SymsW-1:0] delay_out_hard_q
 );
 
   localparam int unsigned HistDepth = 2048;
@@ -47,6 +52,14 @@ module crs_delay_buffer_chk
 
   assign hist_out_ptr = hist_ptr_q - HistW'(LATENCY);
 
+  // symbols by row number
+  // A row number comes back after 1,024 rows, which is later than any row leaves.
+  logic [SymsW-1:0] row_hard[1 << ROW_W];
+
+  always_ff @(posedge clk) begin
+    row_hard[front_delay_marks_q.row] <= front_delay_hard_q;
+  end
+
   // row numbers count cycles
   assert property (@(posedge clk) disable iff (!rst_n) live_q |-> front_delay_marks_q.row == $past(
       front_delay_marks_q.row
@@ -67,6 +80,11 @@ module crs_delay_buffer_chk
       delay_out_valid_q |-> delay_out_side_q == hist_side[hist_out_ptr])
   else $error("delay sideband differs from the row written %0d cycles earlier", LATENCY - 1);
 
+  a_row_symbols :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delay_out_valid_q |-> delay_out_hard_q == row_hard[delay_out_row_q])
+  else $error("row %0d leaves with symbols other than those it entered with", delay_out_row_q);
+
   // one row a cycle, so none is lost or repeated
   assert property (@(posedge clk) disable iff (!rst_n) delay_out_valid_q && $past(
       delay_out_valid_q
@@ -83,13 +101,17 @@ module crs_delay_buffer_chk
 endmodule
 
 bind crs_delay_buffer crs_delay_buffer_chk #(
-    .LATENCY(LATENCY)
+    .GF_M     (GF_M),
+    .BEAT_SYMS(BEAT_SYMS),
+    .LATENCY  (LATENCY)
 ) u_crs_delay_buffer_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .front_delay_marks_q(front_delay_marks_q),
+    .front_delay_hard_q (front_delay_hard_q),
     .in_side            (in_side),
     .delay_out_valid_q  (delay_out_valid_q),
     .delay_out_row_q    (delay_out_row_q),
-    .delay_out_side_q   (delay_out_side_q)
+    .delay_out_side_q   (delay_out_side_q),
+    .delay_out_hard_q   (delay_out_hard_q)
 );

@@ -17,6 +17,7 @@ module crs_encoder_chk
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    input logic rst_edge_n,
 
     input logic             s_axis_tx_tvalid,
     input logic             s_axis_tx_tready,
@@ -27,18 +28,22 @@ module crs_encoder_chk
     input logic          [SymsW-1:0] m_axis_tx_tdata,
     input crs_tx_tuser_t             m_axis_tx_tuser,
 
-    input logic         prof_ready_q,
+    input logic                     prof_ready_q,
     // verilator lint_off UNUSEDSIGNAL
     // only n, k and t matter on the transmit side
-    input crs_profile_t prof_cur_q,
-    input crs_profile_t prof_next,
+    input crs_profile_t             prof_cur_q,
+    input crs_profile_t             prof_next,
     // verilator lint_on UNUSEDSIGNAL
-    input logic         regs_enc_commit_q,
-    input crs_profile_t regs_enc_prof_q,
-    input logic         acc_idle,
-    input logic         acc_start,
-    input logic         acc_start_wait_q,
-    input logic         frame_enc_start_d,
+    input logic                     regs_enc_commit_q,
+    input crs_profile_t             regs_enc_prof_q,
+    input crs_profile_t             prof_pend_q,
+    input logic                     prof_pend_valid_q,
+    input logic         [TAG_W-1:0] enc_regs_cur_tag_q,
+    input logic                     enc_regs_pend_q,
+    input logic                     acc_idle,
+    input logic                     acc_start,
+    input logic                     acc_start_wait_q,
+    input logic                     frame_enc_start_d,
 
     input logic [InCntW-1:0] in_cnt_q,
     input logic [  OffW-1:0] in_off_q,
@@ -146,6 +151,34 @@ module crs_encoder_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     prof_ready_q && !acc_start && !acc_idle |=> prof_cur_q == $past(
       prof_cur_q
+  ));
+
+  // pending register and status
+  logic status_live_q;
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      status_live_q <= 1'b0;
+    end else begin
+      status_live_q <= 1'b1;
+    end
+  end
+
+  a_pending_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prof_ready_q && prof_pend_valid_q |-> prof_pend_q == committed_q);
+
+  a_current_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prof_ready_q && !prof_pend_valid_q |-> prof_cur_q == committed_q);
+
+  a_status_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    status_live_q |->
+    enc_regs_cur_tag_q == $past(
+      prof_cur_q.tag
+  ) && enc_regs_pend_q == $past(
+      prof_pend_valid_q
   ));
 
   a_one_start_waits :
@@ -262,6 +295,7 @@ bind crs_encoder crs_encoder_chk #(
 ) u_crs_encoder_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .rst_edge_n             (rst_edge_n),
     .s_axis_tx_tvalid       (s_axis_tx_tvalid),
     .s_axis_tx_tready       (s_axis_tx_tready),
     .s_axis_tx_tdata        (s_axis_tx_tdata),
@@ -274,6 +308,10 @@ bind crs_encoder crs_encoder_chk #(
     .prof_next              (prof_next),
     .regs_enc_commit_q      (regs_enc_commit_q),
     .regs_enc_prof_q        (regs_enc_prof_q),
+    .prof_pend_q            (prof_pend_q),
+    .prof_pend_valid_q      (prof_pend_valid_q),
+    .enc_regs_cur_tag_q     (enc_regs_cur_tag_q),
+    .enc_regs_pend_q        (enc_regs_pend_q),
     .acc_idle               (acc_idle),
     .acc_start              (acc_start),
     .acc_start_wait_q       (acc_start_wait_q),

@@ -13,6 +13,7 @@ module crs_hdr_ctx_chk
     input logic [ HDR_STEP_W-1:0]                  step_limit,
     input logic                                    start,
     input logic                                    run,
+    input logic                                    ext_req_d,
     input logic                                    done_q,
     input logic                                    valid_q,
     input logic [HDR_LIMIT_W-1:0]                  ext_q,
@@ -50,6 +51,11 @@ module crs_hdr_ctx_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) run && !start && !done_q |-> steps_q < step_limit)
   else $error("context still running after %0d steps, limit %0d", steps_q, step_limit);
+
+  // a start still shows the extensions of the search before
+  a_request_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_req_d && !start |-> ext_q < limit)
+  else $error("extension requested after %0d extensions, limit %0d", ext_q, limit);
 
   assert property (@(posedge clk) disable iff (!rst_n) run || ran_q |-> depth_q <= info_bits)
   else $error("depth %0d beyond the information bits", depth_q);
@@ -98,6 +104,7 @@ bind crs_hdr_ctx crs_hdr_ctx_chk u_crs_hdr_ctx_chk (
     .step_limit(step_limit),
     .start     (start),
     .run       (run),
+    .ext_req_d (ext_req_d),
     .done_q    (done_q),
     .valid_q   (valid_q),
     .ext_q     (ext_q),

@@ -6,20 +6,21 @@ module crs_hdr_dec_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                   end_row,
-    input logic                   take,
-    input logic                   hdr_queue_claim_valid_q,
-    input logic                   hdr_queue_merge_valid_q,
-    input logic                   search_start,
-    input logic                   search_end,
-    input logic                   abandon,
-    input logic [HDR_GRANT_W-1:0] granted,
-    input logic [ HDR_STEP_W-1:0] search_cycles,
-    input logic [ HDR_STEP_W-1:0] step_limit,
-    input logic [  HDR_SEQ_W-1:0] seqs,
-    input logic                   rank_done,
-    input logic                   load_done,
-    input logic                   result_done
+    input logic                                    end_row,
+    input logic                                    take,
+    input logic                                    hdr_queue_claim_valid_q,
+    input logic                                    hdr_queue_merge_valid_q,
+    input logic                                    search_start,
+    input logic                                    search_end,
+    input logic                                    abandon,
+    input logic [HDR_GRANT_W-1:0]                  granted,
+    input logic [HDR_SEQ_MAX-1:0][HDR_LIMIT_W-1:0] ctx_ext,
+    input logic [ HDR_STEP_W-1:0]                  search_cycles,
+    input logic [ HDR_STEP_W-1:0]                  step_limit,
+    input logic [  HDR_SEQ_W-1:0]                  seqs,
+    input logic                                    rank_done,
+    input logic                                    load_done,
+    input logic                                    result_done
 );
 
   localparam int unsigned AgeW = $clog2(DEADLINE + 2);
@@ -62,6 +63,45 @@ module crs_hdr_dec_chk
   assert property (@(posedge clk) disable iff (!rst_n) hdr_queue_merge_valid_q |=> !busy_q)
   else $error("result did not free the decoder");
 
+  // global count against the extensions of the cycle
+  // The cycle of a start and the one after it are left out, because the start
+  // clears the global count and every context count.
+  logic [HDR_SEQ_MAX-1:0][HDR_LIMIT_W-1:0] ctx_ext_q;
+  logic [HDR_GRANT_W-1:0]                  granted_q;
+  logic                                    counted_q;
+  logic [HDR_GRANT_W-1:0]                  made;
+  logic [HDR_SEQ_MAX-1:0]                  ext_step_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_ext_q <= '0;
+      granted_q <= '0;
+      counted_q <= 1'b0;
+    end else begin
+      ctx_ext_q <= ctx_ext;
+      granted_q <= granted;
+      counted_q <= !search_start;
+    end
+  end
+
+  always_comb begin
+    made = '0;
+    for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
+      made += HDR_GRANT_W'(ctx_ext[seq] != ctx_ext_q[seq]);
+      ext_step_ok[seq] = (ctx_ext[seq] == ctx_ext_q[seq]) ||
+          (ctx_ext[seq] == ctx_ext_q[seq] + 1'b1);
+    end
+  end
+
+  a_ext_step :
+  assert property (@(posedge clk) disable iff (!rst_n) counted_q && !search_start |-> &ext_step_ok)
+  else $error("a context count moved by more than one extension");
+
+  a_granted_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counted_q && !search_start |-> granted == granted_q + made)
+  else $error("global count %0d after %0d, with %0d extensions made", granted, granted_q, made);
+
   // the search stops within its limits
   assert property (@(posedge clk) disable iff (!rst_n) granted <= HDR_GRANT_W'(HDR_EXT_LIMIT))
   else $error("%0d extensions granted, limit %0d", granted, HDR_EXT_LIMIT);
@@ -101,6 +141,7 @@ bind crs_hdr_dec crs_hdr_dec_chk #(
     .search_end             (search_end),
     .abandon                (abandon),
     .granted                (granted),
+    .ctx_ext                (ctx_ext),
     .search_cycles          (search_cycles),
     .step_limit             (desc_q.step_limit),
     .seqs                   (desc_q.seqs),

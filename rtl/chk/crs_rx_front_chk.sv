@@ -5,17 +5,20 @@ module crs_rx_front_chk
     parameter  int unsigned BEAT_SYMS = 48,
     localparam int unsigned RxInW     = BEAT_SYMS * GF_M * (1 + REL_W)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          s_axis_rx_tvalid,
-    input logic                          s_axis_rx_tready,
-    input logic       [       RxInW-1:0] s_axis_rx_tdata,
-    input logic       [RX_IN_USER_W-1:0] s_axis_rx_tuser,
-    input crs_marks_t                    front_rx_marks_q,
-    input logic                          start_s2,
-    input logic                          rej_s2,
-    input logic                          regs_front_commit_q,
-    input logic                          pend_valid_s1
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            rst_edge_n,
+    input logic                            s_axis_rx_tvalid,
+    input logic                            s_axis_rx_tready,
+    input logic         [       RxInW-1:0] s_axis_rx_tdata,
+    input logic         [RX_IN_USER_W-1:0] s_axis_rx_tuser,
+    input crs_marks_t                      front_rx_marks_q,
+    input logic                            start_s2,
+    input logic                            rej_s2,
+    input logic                            regs_front_commit_q,
+    input crs_profile_t                    regs_front_prof_q,
+    input logic         [       TAG_W-1:0] front_regs_cur_tag_q,
+    input logic                            pend_valid_s1
 );
 
   localparam int unsigned ReadyWaitMax = 4;
@@ -159,6 +162,58 @@ module crs_rx_front_chk
   assert property (@(posedge clk) disable iff (!chk_live)
       new_ends |-> (marks.eop_prof == marks.sop_prof));
 
+  // newest commit
+  // The register block holds its profile output from one commit to the next,
+  // and the profile at the first edge after rst_n is loaded like a commit.
+  crs_profile_t                     newest_prof_q;
+  crs_profile_t [FRONT_LATENCY-2:0] newest_hist_q;
+  logic                             newest_loaded_q;
+  logic         [FRONT_LATENCY-2:0] newest_age_q;
+  logic         [              1:0] tag_live_q;
+  logic         [        TAG_W-1:0] cur_tag_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_loaded_q <= 1'b0;
+      newest_age_q    <= '0;
+    end else begin
+      newest_loaded_q <= 1'b1;
+      newest_age_q    <= {newest_age_q[FRONT_LATENCY-3:0], newest_loaded_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!newest_loaded_q || regs_front_commit_q) begin
+      newest_prof_q <= regs_front_prof_q;
+    end
+    newest_hist_q <= {newest_hist_q[FRONT_LATENCY-3:0], newest_prof_q};
+  end
+
+  // The status copy may leave reset later than the datapath, and its first edge
+  // copies the current profile whatever was committed in between, so that edge
+  // is not checked.
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      tag_live_q <= '0;
+    end else begin
+      tag_live_q <= {tag_live_q[0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cur_tag_prev_q <= front_regs_cur_tag_q;
+  end
+
+  a_start_newest_commit :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      marks.sop && newest_age_q[FRONT_LATENCY-2] |->
+      (marks.sop_prof == newest_hist_q[FRONT_LATENCY-2]));
+
+  a_tag_change_newest :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      tag_live_q[1] && newest_age_q[0] && (front_regs_cur_tag_q != cur_tag_prev_q) |->
+      (front_regs_cur_tag_q == newest_hist_q[0].tag));
+
   // queue entries in order
   logic              entry_alloc;
   logic [QIDX_W-1:0] entry_chk;
@@ -195,15 +250,18 @@ bind crs_rx_front crs_rx_front_chk #(
     .GF_M     (GF_M),
     .BEAT_SYMS(BEAT_SYMS)
 ) u_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .s_axis_rx_tvalid   (s_axis_rx_tvalid),
-    .s_axis_rx_tready   (s_axis_rx_tready),
-    .s_axis_rx_tdata    (s_axis_rx_tdata),
-    .s_axis_rx_tuser    (s_axis_rx_tuser),
-    .front_rx_marks_q   (front_rx_marks_q),
-    .start_s2           (start_s2),
-    .rej_s2             (rej_s2),
-    .regs_front_commit_q(regs_front_commit_q),
-    .pend_valid_s1      (pend_valid_s1)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rst_edge_n          (rst_edge_n),
+    .s_axis_rx_tvalid    (s_axis_rx_tvalid),
+    .s_axis_rx_tready    (s_axis_rx_tready),
+    .s_axis_rx_tdata     (s_axis_rx_tdata),
+    .s_axis_rx_tuser     (s_axis_rx_tuser),
+    .front_rx_marks_q    (front_rx_marks_q),
+    .start_s2            (start_s2),
+    .rej_s2              (rej_s2),
+    .regs_front_commit_q (regs_front_commit_q),
+    .regs_front_prof_q   (regs_front_prof_q),
+    .front_regs_cur_tag_q(front_regs_cur_tag_q),
+    .pend_valid_s1       (pend_valid_s1)
 );

@@ -11,20 +11,24 @@ module crs_soft_queue_chk
 
     input logic                    chien_queue_wr_valid_q,
     input logic       [QIDX_W-1:0] chien_queue_wr_entry_q,
+    input crs_desc_t               chien_queue_wr_desc_q,
     input logic                    soft_queue_claim_valid_q,
     input logic       [QIDX_W-1:0] soft_queue_claim_entry_q,
     input logic                    soft_queue_merge_valid_q,
-    // verilator lint_off UNUSEDSIGNAL
-    // entry only
     input crs_merge_t              soft_queue_merge_q,
-    // verilator lint_on UNUSEDSIGNAL
     input logic                    queue_soft_merge_ack_q,
     input logic                    queue_soft_merge_drop_q,
+    input logic                    hdr_queue_claim_valid_q,
+    input logic       [QIDX_W-1:0] hdr_queue_claim_entry_q,
+    input logic                    hdr_queue_merge_valid_q,
+    input crs_merge_t              hdr_queue_merge_q,
     input logic                    queue_hdr_merge_ack_q,
     input logic                    queue_hdr_merge_drop_q,
     input logic                    out_queue_fetch_valid,
     input logic       [QIDX_W-1:0] out_queue_fetch_entry,
     input logic                    queue_out_fetch_valid_q,
+    input crs_desc_t               queue_out_fetch_desc_q,
+    input logic                    queue_out_fetch_timeout_q,
     input logic       [QIDX_W-1:0] out_queue_probe_entry,
     input logic                    queue_out_probe_live,
     input logic       [ ROW_W-1:0] queue_out_probe_start_row,
@@ -163,6 +167,184 @@ module crs_soft_queue_chk
       soft_queue_merge_q.entry == out_queue_fetch_entry |-> ##2 queue_soft_merge_drop_q)
   else $error("merge that met a fetch of its entry was not dropped");
 
+  // merges in flight
+  // A merge is answered one cycle after its write, and the port may send its
+  // next merge in the write cycle, so an answer is matched with the copy from
+  // one cycle earlier.
+  crs_merge_t soft_sent_q;
+  crs_merge_t soft_written_q;
+  crs_merge_t hdr_sent_q;
+  crs_merge_t hdr_written_q;
+
+  always_ff @(posedge clk) begin
+    if (soft_queue_merge_valid_q) begin
+      soft_sent_q <= soft_queue_merge_q;
+    end
+    if (hdr_queue_merge_valid_q) begin
+      hdr_sent_q <= hdr_queue_merge_q;
+    end
+    soft_written_q <= soft_sent_q;
+    hdr_written_q  <= hdr_sent_q;
+  end
+
+  // hard results in arrival order, popped as they leave the hard-result fifo
+  logic [3:0][QIDX_W-1:0] hard_wait_entry_q;
+  logic [1:0]             hard_wait_wr_q;
+  logic [1:0]             hard_wait_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_wait_wr_q <= '0;
+      hard_wait_rd_q <= '0;
+    end else begin
+      if (chien_queue_wr_valid_q) begin
+        hard_wait_wr_q <= hard_wait_wr_q + 1'b1;
+      end
+      if (hard_leave) begin
+        hard_wait_rd_q <= hard_wait_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chien_queue_wr_valid_q) begin
+      hard_wait_entry_q[hard_wait_wr_q] <= chien_queue_wr_entry_q;
+    end
+  end
+
+  // entry records
+  // The descriptor record holds the hard result until a merge is acknowledged
+  // and the merge from then on, so a later hard result does not replace it.
+  logic      [QUEUE_DEPTH-1:0] entry_open_q;
+  logic      [QUEUE_DEPTH-1:0] entry_claimed_q;
+  logic      [QUEUE_DEPTH-1:0] entry_merged_q;
+  logic      [QUEUE_DEPTH-1:0] entry_hard_done_q;
+  crs_desc_t                   entry_desc_q      [QUEUE_DEPTH];
+  logic      [     QIDX_W-1:0] soft_ack_entry;
+  logic      [     QIDX_W-1:0] hdr_ack_entry;
+  logic      [     QIDX_W-1:0] alloc_entry;
+  logic      [     QIDX_W-1:0] hard_done_entry;
+
+  assign soft_ack_entry  = soft_written_q.entry;
+  assign hdr_ack_entry   = hdr_written_q.entry;
+  assign alloc_entry     = front_queue_marks_q.eop_entry;
+  assign hard_done_entry = hard_wait_entry_q[hard_wait_rd_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_open_q      <= '0;
+      entry_claimed_q   <= '0;
+      entry_merged_q    <= '0;
+      entry_hard_done_q <= '0;
+    end else begin
+      if (soft_queue_claim_valid_q && entry_open_q[soft_queue_claim_entry_q]) begin
+        entry_claimed_q[soft_queue_claim_entry_q] <= 1'b1;
+      end
+      if (hdr_queue_claim_valid_q && entry_open_q[hdr_queue_claim_entry_q]) begin
+        entry_claimed_q[hdr_queue_claim_entry_q] <= 1'b1;
+      end
+      if (queue_soft_merge_ack_q) begin
+        entry_merged_q[soft_ack_entry] <= 1'b1;
+      end
+      if (queue_hdr_merge_ack_q) begin
+        entry_merged_q[hdr_ack_entry] <= 1'b1;
+      end
+      if (hard_leave) begin
+        entry_hard_done_q[hard_done_entry] <= 1'b1;
+      end
+      if (out_queue_fetch_valid) begin
+        entry_open_q[out_queue_fetch_entry] <= 1'b0;
+      end
+      if (alloc) begin
+        entry_open_q[alloc_entry]      <= 1'b1;
+        entry_claimed_q[alloc_entry]   <= 1'b0;
+        entry_merged_q[alloc_entry]    <= 1'b0;
+        entry_hard_done_q[alloc_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chien_queue_wr_valid_q && !entry_merged_q[chien_queue_wr_entry_q]) begin
+      entry_desc_q[chien_queue_wr_entry_q] <= chien_queue_wr_desc_q;
+    end
+    if (queue_soft_merge_ack_q) begin
+      entry_desc_q[soft_ack_entry] <= soft_written_q.desc;
+    end
+    if (queue_hdr_merge_ack_q) begin
+      entry_desc_q[hdr_ack_entry] <= hdr_written_q.desc;
+    end
+  end
+
+  // a merge is written no later than the cycle of its entry's fetch
+  logic soft_ack_open;
+  logic hdr_ack_open;
+  logic soft_ack_open_q;
+  logic hdr_ack_open_q;
+
+  assign soft_ack_open = entry_open_q[soft_sent_q.entry];
+  assign hdr_ack_open  = entry_open_q[hdr_sent_q.entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_ack_open_q <= 1'b0;
+      hdr_ack_open_q  <= 1'b0;
+    end else begin
+      soft_ack_open_q <= soft_ack_open;
+      hdr_ack_open_q  <= hdr_ack_open;
+    end
+  end
+
+  a_merge_before_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_soft_merge_ack_q |-> soft_ack_open_q)
+  else $error("merge into entry %0d acknowledged after its fetch", soft_ack_entry);
+
+  a_hdr_merge_before_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_hdr_merge_ack_q |-> hdr_ack_open_q)
+  else $error("header merge into entry %0d acknowledged after its fetch", hdr_ack_entry);
+
+  // fetch result from the records
+  // The expected result is taken two cycles after the fetch, when every merge
+  // written up to the fetch cycle has been acknowledged.
+  logic      [       1:0]             expect_pipe_q;
+  logic      [       1:0][QIDX_W-1:0] expect_entry_q;
+  logic                               expect_valid_q;
+  logic                               expect_known_q;
+  logic                               expect_timeout_q;
+  crs_desc_t                          expect_desc_q;
+  logic      [QIDX_W-1:0]             expect_entry;
+
+  assign expect_entry = expect_entry_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_pipe_q  <= '0;
+      expect_valid_q <= 1'b0;
+    end else begin
+      expect_pipe_q  <= {expect_pipe_q[0], out_queue_fetch_valid};
+      expect_valid_q <= expect_pipe_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_entry_q <= {expect_entry_q[0], out_queue_fetch_entry};
+    if (expect_pipe_q[1]) begin
+      expect_known_q   <= entry_merged_q[expect_entry] || entry_hard_done_q[expect_entry];
+      expect_timeout_q <= entry_claimed_q[expect_entry] && !entry_merged_q[expect_entry];
+      expect_desc_q    <= entry_desc_q[expect_entry];
+    end
+  end
+
+  a_fetch_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_valid_q && expect_known_q |-> queue_out_fetch_desc_q == expect_desc_q)
+  else $error("fetch returns a descriptor other than the last one written to its entry");
+
+  a_fetch_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_valid_q |-> queue_out_fetch_timeout_q == expect_timeout_q)
+  else $error("timeout flag %0d, expected %0d", queue_out_fetch_timeout_q, expect_timeout_q);
+
 endmodule
 
 bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
@@ -171,17 +353,24 @@ bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
     .front_queue_marks_q      (front_queue_marks_q),
     .chien_queue_wr_valid_q   (chien_queue_wr_valid_q),
     .chien_queue_wr_entry_q   (chien_queue_wr_entry_q),
+    .chien_queue_wr_desc_q    (chien_queue_wr_desc_q),
     .soft_queue_claim_valid_q (soft_queue_claim_valid_q),
     .soft_queue_claim_entry_q (soft_queue_claim_entry_q),
     .soft_queue_merge_valid_q (soft_queue_merge_valid_q),
     .soft_queue_merge_q       (soft_queue_merge_q),
     .queue_soft_merge_ack_q   (queue_soft_merge_ack_q),
     .queue_soft_merge_drop_q  (queue_soft_merge_drop_q),
+    .hdr_queue_claim_valid_q  (hdr_queue_claim_valid_q),
+    .hdr_queue_claim_entry_q  (hdr_queue_claim_entry_q),
+    .hdr_queue_merge_valid_q  (hdr_queue_merge_valid_q),
+    .hdr_queue_merge_q        (hdr_queue_merge_q),
     .queue_hdr_merge_ack_q    (queue_hdr_merge_ack_q),
     .queue_hdr_merge_drop_q   (queue_hdr_merge_drop_q),
     .out_queue_fetch_valid    (out_queue_fetch_valid),
     .out_queue_fetch_entry    (out_queue_fetch_entry),
     .queue_out_fetch_valid_q  (queue_out_fetch_valid_q),
+    .queue_out_fetch_desc_q   (queue_out_fetch_desc_q),
+    .queue_out_fetch_timeout_q(queue_out_fetch_timeout_q),
     .out_queue_probe_entry    (out_queue_probe_entry),
     .queue_out_probe_live     (queue_out_probe_live),
     .queue_out_probe_start_row(queue_out_probe_start_row),
