@@ -1,5 +1,6 @@
 import functools
 import itertools
+from dataclasses import replace
 
 import galois
 import numpy as np
@@ -11,6 +12,9 @@ from crs_model import (Build, LATENCY, Profile, RegModel, RsCode, RxModel, RxOut
                        unpack_rx_tuser, unpack_tx_tuser)
 from crs_model import channel, pcs
 from crs_model import regs as regmap
+from crs_model.header_bench import TARGET
+from crs_model.header_codes import header_code
+from crs_model.rx_header import CTRL, IN_USE_TAIL, bank_writes, pack_header
 
 BUILDS = {"large": Build.large(), "small": Build.small()}
 
@@ -561,6 +565,34 @@ def test_rx_status_sampling_edge():
     assert reg.read(regmap.STATUS)[0] == 9
 
 
+def test_rx_reset_keeps_edge_beat():
+    """rst_n seen at edge X: the output beat sampled at X completes and counts, later beats are dropped."""
+    build = BUILDS["small"]
+    rng = np.random.default_rng(28)
+    profile = Profile(255, 223, 16, tag=5)
+    code = RsCode(build, profile)
+    words = [code.encode(random_message(build, profile, rng)) for _ in range(3)]
+    words[1] = channel.add_symbol_errors(words[1], 2, rng, build.field)
+    stream, items = stream_of(build, rng, [(word, {}) for word in words])
+    rx = RxModel(build, profile)
+    pcs.feed(rx, stream.cycles(), first_edge=0)
+
+    # the second codeword ends in beat 31, and rst_n is first seen at its release
+    end = (2 * profile.n - 1) // build.w
+    cut = end + LATENCY
+    rx.reset(cut)
+    outputs = rx.outputs()
+    assert [out.edge for out in outputs] == [LATENCY + beat for beat in range(end + 1)]
+    assert outputs[-1].tuser["eop"] and outputs[-1].tuser["corr_cnt"] == 2
+
+    reg = RegModel(build)
+    for out in outputs:
+        reg.release(out)
+    assert reg.read(regmap.CNT_CW, edge=cut) == (1, False)
+    assert reg.read(regmap.CNT_CW, edge=cut + 1) == (2, False)
+    assert reg.read(regmap.CNT_CORR) == (2, False)
+
+
 # transmit model
 @pytest.mark.parametrize("commit_offset", [0, -1])
 def test_tx_switch(commit_offset):
@@ -758,6 +790,101 @@ def test_reg_status_from_models():
     assert reg.read(regmap.STATUS) == (1 << 16, False)
     rx.finish(8)
     assert reg.read(regmap.STATUS) == (0x33, False)
+
+
+BANK0 = regmap.HBANK_BASE[0]
+
+
+def bank_bench(build, named):
+    """Bank 0 valid with the (15,9) header code, and `named` committed to the receive side at edge 5."""
+    reg = RegModel(build)
+    rx = RxModel(build, build.reset_profile)
+    reg.attach("rx", rx)
+    for offset, value in bank_writes(header_code(15, 9), TARGET):
+        assert reg.write(BANK0 + offset, value, edge=1) is False
+    assert reg.write(BANK0 + CTRL, 1, edge=2) is False
+    commit_rx(reg, rx, named, 5)
+    return reg, rx
+
+
+def commit_rx(reg, rx, profile, edge):
+    """Shadow writes at the two edges before `edge` and the COMMIT write completing at it."""
+    reg.write(regmap.PROF_NK, profile.nk_word(), edge=edge - 2)
+    reg.write(regmap.PROF_CTL, profile.ctl_word(), edge=edge - 1)
+    assert reg.write(regmap.COMMIT, 1, edge=edge) is False
+    rx.commit(edge, profile)
+
+
+def in_use_from(reg, first, last):
+    return [reg.bank_in_use(0, edge) for edge in range(first, last + 1)]
+
+
+@pytest.mark.parametrize("follow", ["idle", "strobe"])
+def test_bank_in_use_edge_at_adoption(follow):
+    """A write at edge r sees the current and pending profiles of edge r - 2, so a codeword end at e
+    that adopts a profile not naming the bank frees it for writes from e + 2."""
+    build = BUILDS["small"]
+    rng = np.random.default_rng(33)
+    named = Profile(200, 190, 5, hbank=1, tag=1)
+    other = replace(named, hbank=0, tag=2)
+    reg, rx = bank_bench(build, named)
+
+    # the codeword of edges 10 to 22 ends in beat 12, the next one starts in that beat or later
+    code = RsCode(build, named)
+    entries = [(code.encode(random_message(build, named, rng)), {})]
+    if follow == "strobe":
+        entries.append((code.encode(random_message(build, named, rng)), {}))
+    stream, items = stream_of(build, rng, entries)
+    end = 10 + (named.n - 1) // build.w
+    commit_rx(reg, rx, other, 15)
+    pcs.feed(rx, stream.cycles(), first_edge=10, finish_idles=20)
+    assert [cw["tag"] for cw in rx.codewords()] == [1, 2][:len(entries)]
+    assert reg.committed("rx") == other
+
+    # STATUS and the bank agree on the edge
+    status = [reg.read(regmap.STATUS, edge=edge)[0] & 0x100FF for edge in (end + 1, end + 2)]
+    assert status == [1 << 16 | 1, 2]
+    assert in_use_from(reg, end - 1, end + 3) == [True, True, True, False, False]
+
+    # CTRL refused at e + 1 and taken at e + 2
+    assert reg.write(BANK0 + CTRL, 0, edge=end + 1) is True
+    assert reg.read(BANK0 + CTRL) == (1, False)
+    assert reg.write(BANK0 + CTRL, 0, edge=end + 2) is False
+    assert reg.read(BANK0 + CTRL) == (0, False)
+    assert not reg.read(regmap.STATUS)[0] >> regmap.STATUS_BANK_VALID & 1
+
+
+def test_bank_in_use_edge_of_header_search():
+    """A header strobe at edge s marks its bank for writes from s + 2, the edge at which a commit
+    of s stops the profile naming it, and the bank stays marked until two edges after the search."""
+    build = BUILDS["small"]
+    code = header_code(15, 9)
+    named = Profile(200, 190, 5, hbank=1, tag=1)
+    other = replace(named, hbank=0, tag=2)
+    reg, rx = bank_bench(build, named)
+
+    # a clean header at edge 20 and a commit at the same edge, which the header does not adopt
+    bits = code.encode(np.random.default_rng(34).integers(0, 2, code.m * code.k))
+    symbols, flat = pack_header([7 if bit else 0 for bit in bits], build.m)
+    stream = pcs.PcsStream(build, np.random.default_rng(35))
+    stream.add(symbols, levels=flat, kind=1, start_idx=0)
+    start = 20
+    commit_rx(reg, rx, other, start)
+    pcs.feed(rx, stream.cycles(), first_edge=start, finish_idles=40)
+    record = rx.headers.records()[-1]
+    assert record["start_edge"] == start and record["tag"] == 1 and record["outcome"] == "received"
+    assert rx.status(start) == (other, None)
+
+    # the profile covers r <= s + 1, the header r >= s + 2, with no gap between them
+    last = record["busy_until"] + IN_USE_TAIL
+    assert not rx.headers.in_use(0, start - 1) and rx.headers.in_use(0, start)
+    assert in_use_from(reg, start - 1, last + 2) == [True] * (last - start + 4)
+    assert in_use_from(reg, last + 3, last + 4) == [False, False]
+    assert reg.write(BANK0 + CTRL, 0, edge=last + 2) is True
+    assert reg.write(BANK0 + 0x5EC, 0xA5, edge=last + 2) is True
+    assert reg.write(BANK0 + CTRL, 0, edge=last + 3) is False
+    assert reg.write(BANK0 + 0x5EC, 0xA5, edge=last + 4) is False
+    assert reg.read(BANK0 + 0x5EC) == (0xA5, False)
 
 
 @pytest.mark.parametrize("name", ["large", "small"])

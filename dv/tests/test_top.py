@@ -112,14 +112,28 @@ def test_small_soak():
     run("small", "top_soak", "soak", extra_env=HEADER_ENV)
 
 
-@pytest.mark.xfail(reason="m_axis_rx_tvalid is still high with a beat at the first rising edge after rst_n is "
-                          "asserted, where the receive output must be low from the assertion")
 def test_small_rst_n_output():
     run("small", "top_soak", "rst_n_output", extra_env=HEADER_ENV)
 
 
 def test_small_presetn_pready():
     run("small", "top_soak", "presetn_pready", extra_env=HEADER_ENV)
+
+
+def test_small_bank_in_use_strobe():
+    run("small", "top_banks", "bank_in_use_strobe", extra_env=HEADER_ENV)
+
+
+@pytest.mark.xfail(reason="with no strobe after a codeword end that adopts a profile without the bank, a bank "
+                          "write at the end edge + 2 is refused, where it must see the end and find the bank free")
+def test_small_bank_in_use_idle_end():
+    run("small", "top_banks", "bank_in_use_idle_end", extra_env=HEADER_ENV)
+
+
+@pytest.mark.xfail(reason="the design frees the bank for writes 6 edges before the model's end of a header "
+                          "search, an edge that the interface specification does not fix at the ports")
+def test_small_bank_in_use_search_end():
+    run("small", "top_banks", "bank_in_use_search_end", extra_env=HEADER_ENV)
 
 
 def test_large_profile_switches():

@@ -441,7 +441,8 @@ async def overlapping_resets(dut, seed, rst_n_first):
         "s_axis_rx_tready high during rst_n"
     assert ready - rst.release <= 5, f"s_axis_rx_tready rose {ready - rst.release} cycles after the release"
     assert not [e for e in tx_ready if rst.first <= e < rst.release], "s_axis_tx_tready high during rst_n"
-    assert not [e for e in bench.rx_out if rst.first <= e < ready + LATENCY], \
+    # a beat presented before the assertion still completes at rst.first
+    assert not [e for e in bench.rx_out if rst.first < e < ready + LATENCY], \
         "m_axis_rx valid between rst_n and the first beat after it"
     assert pre.first - 1 in irq_high, "irq was not high ahead of presetn"
     assert not [e for e in irq_high if e >= pre.first], "irq high after presetn"

@@ -224,20 +224,24 @@ class RegModel:
 
     def bank_in_use(self, index, edge=None):
         """The receive side's committed, current or pending profile names the bank, or a header
-        that names it is between its strobe and the end of its decode."""
+        that names it is between its strobe and the end of its decode. A write completing at
+        `edge` sees the committed profile at once and the receive side as a STATUS read does, as
+        of edge - 2. Without an edge, the latest state."""
         model = self._models.get("rx")
-        if model is not None and edge is not None:
-            model.finish(edge - 1)
         named = index + 1
-        profiles = (self._committed["rx"], self.current("rx"), self.pending("rx"))
+        if model is not None and edge is not None:
+            current, pending = model.status(edge - STATUS_LAG)
+        else:
+            current, pending = self.current("rx"), self.pending("rx")
+        profiles = (self._committed["rx"], current, pending)
         if any(profile is not None and profile.hbank == named for profile in profiles):
             return True
         headers = getattr(model, "headers", None)
         if headers is None:
             return False
         if edge is None:
-            edge = model._time if model._time is not None else 0
-        return headers.in_use(index, edge)
+            return headers.in_use(index, model._time if model._time is not None else 0)
+        return headers.in_use(index, edge - STATUS_LAG)
 
     def _bank_write(self, index, offset, data, mask, edge):
         bank = self.banks[index]

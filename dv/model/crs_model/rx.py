@@ -169,9 +169,10 @@ class RxModel:
         self._time = edge if self._time is None else max(self._time, edge)
 
     def reset(self, edge):
-        """rst_n seen at rising edge `edge`: unsampled output and the open codeword are dropped."""
+        """rst_n seen at rising edge `edge`: the output beat of that edge still completes, later
+        output and the open codeword are dropped."""
         self._advance(edge)
-        self._beats = [out for out in self._beats if out.edge < edge]
+        self._beats = [out for out in self._beats if out.edge <= edge]
         if self._open:
             self._open.state = "discarded"
             self._open.end_edge = edge

@@ -1,0 +1,244 @@
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import ClockCycles
+from crs_model.header import RECEIVED, decode
+from crs_model.header_bench import TARGET
+from crs_model.header_codes import header_code
+from crs_model.regs import HBANK_BASE
+from crs_model.rx_header import ABANDON, CTRL, IN_USE_TAIL, BankDescriptor, pack_header
+
+from tb import apb as regs
+from tb.plan import LEAD, Plan
+from tb.traffic import seed_for, settle_and_read, setup
+from top_header import HeaderScoreboard, noisy_words, payload_profile, program_bank
+
+BASE = HBANK_BASE[0]
+OFFSETS = range(-1, 4)
+
+# row 23, word 11 lies past the 60 columns of the (15,9) code, so it is stored but never searched
+SPARE_ROW = 23 * 0x40 + 11 * 4
+
+# searches long enough that presetn and its handover are over well before they end
+SEARCH_CYCLES = (150, 700)
+
+
+class Trials:
+    """Writes to bank 0 at each edge around the point where the receive side stops naming it."""
+
+    def __init__(self, bench, registers, coder, seed):
+        self.bench = bench
+        self.registers = registers
+        self.coder = coder
+        self.build = bench.build
+        self.code = header_code(15, 9)
+        self.named = payload_profile(self.build, 1, hbank=1, n=11 * self.build.w + 4, t=4)
+        self.other = replace(self.named, hbank=0, tag=2)
+        self.outside = BankDescriptor.from_settings(self.code, TARGET).outside_search()
+        self.words = self._searched_words(seed)
+        self.row_value = 0x5A00
+        self.results = []
+
+    def _searched_words(self, seed):
+        _, levels = noisy_words(self.code, 64, 3.5, seed)
+        words = []
+        for row in levels:
+            result = decode(self.code, row, TARGET)
+            busy = self.outside + result.cycles
+            if result.flag != RECEIVED and SEARCH_CYCLES[0] <= busy <= min(SEARCH_CYCLES[1], ABANDON):
+                words.append((row, busy))
+        assert len(words) >= 10, f"only {len(words)} header words with a search of the wanted length"
+        return words
+
+    # helpers
+    async def plan_started(self, plan):
+        """The schedule queued, with its start edge known; the plan holds no commits of its own."""
+        task = cocotb.start_soon(plan.run(self.registers))
+        while plan.start is None:
+            await ClockCycles(self.bench.dut.clk, 1)
+        return task
+
+    async def presetn(self, first):
+        bench = self.bench
+        await bench.edge_at(first - 1)
+        record = await bench.reset_assert("presetn")
+        assert record.first == first, f"presetn first seen at edge {record.first}, planned {first}"
+        await ClockCycles(bench.dut.clk, 2)
+        await bench.reset_release(record)
+
+    async def timed(self, accesses):
+        """Writes (edge, address, data) completing at their edges, which are at least two apart. Each is
+        queued in the cycle after its edge - 3, so one two edges after the last is already waiting
+        when the master frees."""
+        bench = self.bench
+        accesses = sorted(accesses)
+        if bench.now() >= accesses[0][0] - 3 or self.registers.master.queue_tx:
+            raise AssertionError(f"access at edge {accesses[0][0]} must be planned earlier")
+        counts = []
+        for edge, address, data in accesses:
+            await bench.falling_after(edge - 3)
+            counts += self.registers.queue([(True, address, data, 0xF)])
+        records = [await bench.apb_done(count) for count in counts]
+        for (edge, address, _), record in zip(accesses, records):
+            assert record.edge == edge, f"write to 0x{address:04x} planned at edge {edge} done at {record.edge}"
+        return records
+
+    async def probe(self, scenario, offset, edge, row, commit=None):
+        """A CTRL write clearing valid, or with row a write to the spare row word, completing at
+        `edge`, then read back with STATUS so that the effect is compared with the model too. The
+        commit of the shadow to the receive side, when given, completes at its own edge."""
+        if row:
+            self.row_value += 1
+            address, data = BASE + SPARE_ROW, self.row_value
+        else:
+            address, data = BASE + CTRL, 0
+        accesses = [(edge, address, data)]
+        if commit is not None:
+            accesses.append((commit, regs.COMMIT, regs.COMMIT_RX))
+        records = await self.timed(accesses)
+        record = next(r for r in records if r.addr == address)
+        if commit is not None:
+            assert not next(r for r in records if r.addr == regs.COMMIT).slverr, "commit refused"
+        await self.registers.read(address)
+        await self.registers.read(regs.STATUS)
+        self.results.append((scenario, offset, bool(record.slverr)))
+
+    async def restore(self):
+        """Bank 0 valid again, the named profile current on the receive side and the other one in the
+        shadow, so that a trial commits with one write."""
+        ctrl = await self.registers.read(BASE + CTRL)
+        if not ctrl.data & 1:
+            record = await self.registers.write(BASE + CTRL, 1)
+            assert not record.slverr, "bank 0 refused valid again"
+        await self.registers.commit(self.named, regs.COMMIT_RX)
+        await self.registers.write(regs.PROF_CTL, regs.ctl_word(self.other))
+        await ClockCycles(self.bench.dut.clk, 8)
+
+    # scenarios
+    async def codeword_end(self, offset, follow="idle", presetn=False):
+        """A commit of a profile without the bank inside a codeword, adopted at its end e, with the
+        next strobe in the same beat or none; with presetn the reset profile is the one adopted and
+        the bank is left invalid, so a row write shows the mark."""
+        plan = Plan(self.bench, self.coder, self.named)
+        plan.codeword(errors=1, gaps={3: 4, 6: 4} if presetn else None)
+        end = plan.index - (plan.stream.beat is None)
+        if follow == "strobe":
+            plan.codeword(errors=1)
+        plan.filler()
+        plan.idle(8)
+        task = await self.plan_started(plan)
+        if presetn:
+            await self.presetn(plan.start + LEAD + 1)
+        name = "end, presetn" if presetn else f"end, {follow}"
+        commit = None if presetn else plan.start + LEAD + 2
+        await self.probe(name, offset, plan.start + end + offset, row=presetn, commit=commit)
+        await task
+        await self.bench.rx_drain()
+        await self.restore()
+
+    async def status_at_end(self, offset):
+        """A STATUS read instead of the write, around a codeword end with idle cycles after it."""
+        plan = Plan(self.bench, self.coder, self.named)
+        plan.codeword(errors=1)
+        end = plan.index - (plan.stream.beat is None)
+        plan.filler()
+        plan.idle(8)
+        task = await self.plan_started(plan)
+        await self.timed([(plan.start + LEAD + 2, regs.COMMIT, regs.COMMIT_RX)])
+        record = await self.registers.read_at(regs.STATUS, plan.start + end + offset)
+        self.bench.log.info(f"STATUS read at e{offset:+d} of an end with idle cycles after it: 0x{record.data:05x}")
+        await task
+        await self.bench.rx_drain()
+        await self.restore()
+
+    async def header(self, offset, number, where, presetn=False):
+        """A header at edge s on bank 0 with a commit of a profile without the bank at s, which the
+        header does not adopt, probed around s or around the end of its search. Around s an access
+        completing at s - 1 to s + 1 leaves no room for the commit at s, which then follows the
+        probe by two edges. With presetn instead of the commit, the bank is invalid at the end."""
+        levels, busy = self.words[number % len(self.words)]
+        symbols, flat = pack_header(levels, self.build.m)
+        m = self.build.m
+        plan = Plan(self.bench, self.coder, self.named)
+        plan.filler()
+        strobe = plan.index
+        plan.codeword(word=symbols, levels=[flat[j * m:(j + 1) * m] for j in range(len(symbols))], kind=1)
+        plan.filler()
+        plan.idle(8)
+        task = await self.plan_started(plan)
+        start = plan.start + strobe
+        commit = None if presetn else start
+        if where == "start" and offset < 2:
+            commit = start + offset + 2
+        if presetn:
+            await self.presetn(start + 4)
+
+        # the model keeps the bank marked through edge s + busy + IN_USE_TAIL, and a write sees the
+        # mark two edges later
+        after = start + busy + IN_USE_TAIL + 1
+        edge = start + offset if where == "start" else after + offset
+        name = f"header {where}" + (", presetn" if presetn else "")
+        await self.probe(name, offset, edge, row=presetn, commit=commit)
+        await task
+        await self.bench.edge_at(after + 8)
+        await self.restore()
+
+
+async def start(dut, seed):
+    bench, registers, coder = await setup(dut, seed, 40000)
+    trials = Trials(bench, registers, coder, seed)
+    record = await program_bank(registers, 0, trials.code, TARGET)
+    assert not record.slverr, "bank 0 refused"
+    await trials.restore()
+    return bench, registers, coder, trials
+
+
+async def finish(bench, registers, coder, trials):
+    """Every write and read-back against the model, then the outcome at each edge: refused up to
+    e + 1 and taken from e + 2, and refused at every edge around a header's start."""
+    await settle_and_read(bench, registers)
+    board = HeaderScoreboard(bench, check_tx=False, galois_code=coder.galois)
+    table = {}
+    for name, offset, slverr in trials.results:
+        table.setdefault(name, []).append(f"{offset:+d}:{'refused' if slverr else 'taken'}")
+    for name, outcomes in table.items():
+        bench.log.info(f"bank writes at e - 1 to e + 3, {name}: {' '.join(outcomes)}")
+    board.check()
+    for name, offset, slverr in trials.results:
+        expected = name == "header start" or offset <= 1
+        assert slverr == expected, f"{name}, write at e{offset:+d}: pslverr {int(slverr)}, expected {int(expected)}"
+
+
+@cocotb.test()
+async def bank_in_use_strobe(dut):
+    """Bank writes around a codeword end whose next strobe, in the same beat, adopts a profile
+    without the bank, and around the start of a header search on the bank."""
+    bench, registers, coder, trials = await start(dut, seed_for(1501))
+    for number, offset in enumerate(OFFSETS):
+        await trials.codeword_end(offset, "strobe")
+        await trials.header(offset, number, "start")
+    await finish(bench, registers, coder, trials)
+
+
+@cocotb.test()
+async def bank_in_use_idle_end(dut):
+    """Bank writes around a codeword end that adopts a profile without the bank with no strobe
+    after it, the profile committed or, after presetn, the reset profile, and STATUS reads around
+    the same end."""
+    bench, registers, coder, trials = await start(dut, seed_for(1502))
+    for offset in OFFSETS:
+        await trials.codeword_end(offset, "idle")
+        await trials.codeword_end(offset, presetn=True)
+        await trials.status_at_end(offset)
+    await finish(bench, registers, coder, trials)
+
+
+@cocotb.test()
+async def bank_in_use_search_end(dut):
+    """Bank writes around the model's end of a header search, the profile without the bank
+    committed at the header's strobe or, after presetn, the reset profile."""
+    bench, registers, coder, trials = await start(dut, seed_for(1503))
+    for number, offset in enumerate(OFFSETS):
+        await trials.header(offset, 2 * number, "end")
+        await trials.header(offset, 2 * number + 1, "end", presetn=True)
+    await finish(bench, registers, coder, trials)
