@@ -136,3 +136,44 @@ that was taken, and the test or run that now covers it.
      - ``dv/units/hdr_dec`` (every limit reached, merge time checked against
        the documented latency) and the concurrent assertions of
        ``crs_hdr_ctx_chk`` (extensions, steps and the global limit)
+   * - A beat presented on ``m_axis_rx`` before ``rst_n`` was asserted still
+       completed at the next rising edge, where the specification required the
+       receive output to be low from the assertion.
+     - low
+     - The specification lets that beat complete at the first edge after the
+       assertion and counts its events, because the output's valid flag is
+       also the event of the counters, which asserts on an edge so that the
+       register block never sees it change between edges.
+     - ``test_top.py::test_small_rst_n_output`` (``rst_n`` asserted in the
+       cycle before a codeword's end beat leaves, its status and the counters
+       against the model) and ``test_small_soak``
+   * - The specification did not say at which edge a bank write sees the
+       receive side stop naming the bank, so a ``CTRL`` write one edge after
+       the end of a codeword whose profile named the bank was refused by the
+       design and taken by the model.
+     - medium
+     - A bank write that completes at edge r sees the receive side's current
+       and pending profiles and its header searches as a ``STATUS`` read does,
+       as of the codeword starts and ends of edge r − 2 and earlier, and the
+       committed profile at once.
+     - ``test_top.py::test_small_bank_in_use_strobe``,
+       ``test_small_bank_in_use_idle_end`` and
+       ``test_small_bank_in_use_search_end`` (``CTRL`` and row writes at each
+       edge from e − 1 to e + 3 around a codeword end that adopts a profile
+       without the bank, with the next strobe in the same beat, alone and
+       after ``presetn``, and around the start and end of a header search,
+       the last two expected failures) and ``test_model.py``
+       (``test_bank_in_use_edge_at_adoption``,
+       ``test_bank_in_use_edge_of_header_search``)
+   * - ``apb_pready`` was counted from the release of ``presetn`` at the port,
+       which allowed the first access at the fifth edge after it, while the
+       block releases its reset only at the second edge that samples the port
+       high, so the first access completed two edges later than specified.
+     - low
+     - Both resets are released inside the block at the second rising edge
+       that samples the port high, and ``apb_pready`` is low until the fourth
+       edge after that release, so the first access completes at the sixth
+       edge after the first edge that samples ``presetn`` high.
+     - ``test_top.py::test_large_presetn_ready_count`` (four pulses with the
+       block idle, the edge counted exactly) and
+       ``test_small_presetn_pready``

@@ -122,7 +122,9 @@ first cycle in which the port accepts one after the reset ends.
        (``reset_in_flight``), delay buffer (``reset_in_traffic``), soft queue
        (``reset_with_full_queue``), Chase engine (``reset_in_flight``), header
        decoder (``reset_mid_search``) and output stage
-       (``reset_then_passthrough``)
+       (``reset_then_passthrough``). ``test_small_rst_n_output``: ``rst_n``
+       asserted in the cycle before a codeword's end beat leaves, which
+       completes at the first edge of the reset and is counted
      - ``resets_rst_n``: a strobe waiting on the bus is accepted in the first
        cycle of ``s_axis_rx_tready`` and decoded under the last committed
        profile. ``test_large_reset_in_search``: the next headers wait on the
@@ -401,10 +403,55 @@ model. The transmit output is compared over each stream between ``rst_n``
 assertions, and the Chase engine is taken as empty after ``rst_n``.
 
 Receive strobes and transmit message starts are kept clear of the release of
-``presetn``, and bank writes clear of profile changes, because the interface
-specification does not fix the edges at which those take effect. The receive
-beat that the design still releases at the first edge of each ``rst_n`` is set
-aside and reported, and is listed among the known issues.
+``presetn``, and bank writes clear of profile changes after ``presetn``,
+because the edge at which the reset profile is handed over is not pinned down
+by a directed case. A receive beat that completes at the first edge of an
+``rst_n`` pulse is compared with the model and counted like any other.
+
+Bank in-use edge
+----------------
+
+The cases of ``dv/tests/top_banks.py`` program bank 0 with the (15,9) header
+code under a receive profile that names it, and then write the bank once at
+each edge r from e − 1 to e + 3 around the point e where the receive side stops
+naming it. Every write and its read-back, with ``STATUS``, is compared with the
+model, and the bank and profile are restored before the next write. A write is
+refused up to e + 1 and taken from e + 2, except around a header's start, where
+every write is refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Point e
+     - Write
+   * - ``test_top.py::test_small_bank_in_use_strobe``
+     - end of a codeword that adopts a committed profile without the bank,
+       with the next strobe in the same beat
+     - ``CTRL`` valid cleared
+   * -
+     - a header strobe with a commit of a profile without the bank at the same
+       edge, which the header does not adopt (the profile holds the bank
+       through e + 1 and the search from e + 2)
+     - ``CTRL`` valid cleared
+   * - ``test_small_bank_in_use_idle_end`` (expected failure)
+     - the same codeword end with idle cycles after it
+     - ``CTRL`` valid cleared
+   * -
+     - the same codeword end after ``presetn``, which leaves the bank invalid
+       and the reset profile pending
+     - spare row word
+   * - ``test_small_bank_in_use_search_end`` (expected failure)
+     - the first edge after the model's end of a header search, with the
+       commit at the strobe or with ``presetn`` during the search
+     - ``CTRL`` valid cleared, spare row word
+
+Around a header strobe, two APB transfers cannot complete at adjacent edges,
+so for writes at e − 1 to e + 1 the commit follows the write by two edges
+instead of completing at e. The spare row word lies past the 60 columns of the
+code, so it is stored and read back but never searched. Both expected failures
+are listed among the known issues.
 
 Coverage
 --------

@@ -193,13 +193,20 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   when the next symbol arrives. A message that ends on a beat boundary with
   no input after it would leave the profile pending in the model, and no case
   reads `STATUS` in that state, so the design's adoption there is not checked.
-- The receive output still carries a beat at the first rising edge after
-  `rst_n` is asserted, although it must be low from the assertion. It shows
-  only when `rst_n` meets a live output, which no directed case does, and it
-  was seen on the small build (the large build was not run).
-  `test_small_rst_n_output` shows it and is marked as an expected failure, and
-  `test_small_soak` sets that one beat aside at each of its `rst_n` pulses and
-  checks every other output.
+- A codeword end at edge e that adopts a pending profile with no strobe after
+  it in the same beat takes effect one edge late. A bank write at e + 2 is
+  refused while the profile adopted at e no longer names the bank, and a
+  `STATUS` read at e + 2 still shows the profile pending, where the interface
+  specification has a write at edge r see the codeword ends of edge r − 2. The
+  same end followed by a strobe in its beat frees the bank at e + 2.
+  `test_small_bank_in_use_idle_end` shows it and is marked as an expected
+  failure.
+- The interface specification does not fix the edge at which a header search
+  ends at the ports, and the model keeps its bank in use `IN_USE_TAIL` = 8
+  cycles past its decode window. The design takes a bank write 6 edges before
+  the model's end of the search. `test_small_bank_in_use_search_end` shows it
+  and is marked as an expected failure, and the soak keeps bank writes clear of
+  header searches.
 - In the soft overload test a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock at the ports, so the
   second case is not known to be provoked at the top level. The headers of that
