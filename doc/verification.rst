@@ -52,12 +52,26 @@ Corner cases
        the lower score), ``test_chase_engine.py`` (``special_cases``),
        ``test_chase_model.py::test_equal_scores``
      - ``cp_equal_scores``
+   * - A transmit message ending on a beat boundary with a commit pending
+       and no input after it
+     - ``test_top.py::test_large_profile_tx_status_after_end`` (``STATUS``
+       read from the end edge to five edges after it, then the next message
+       checked for the committed profile),
+       ``test_top.py::test_large_profile_tx_message_end`` (the same with the
+       reads starting two edges after the commit, an expected failure),
+       ``test_model.py::test_tx_adopt_at_message_end``
+     - none
    * - A full soft queue under reset
      - ``test_soft_queue.py`` (``reset_with_full_queue``, ``rst_n`` with all
        256 entries live, a merge held and a fetch in flight),
        ``test_top_chase.py::test_large_corners`` and ``test_small_corners``
        (``reset_queue``, ``rst_n`` while all four Chase contexts hold work)
      - ``cp_reset_full_queue``
+
+The interface specification does not give the edge at which an adoption at a
+codeword end shows in ``STATUS``. The model takes a codeword or message as
+open through the edge of its last symbol, so a pending profile is adopted at
+the next edge and a read three edges after the end is the first to show it.
 
 Invariants
 ----------
@@ -136,12 +150,18 @@ first cycle in which the port accepts one after the reset ends.
      - ``test_top.py::test_large_resets`` (``resets_presetn``, asserted at a
        receive strobe), ``test_top.py::test_large_profile_presetn``,
        ``test_top.py::test_large_status_after_presetn``,
+       ``test_top.py::test_large_profile_presetn_handover`` (eight pulses,
+       each placing a receive strobe and a transmit message start at one edge
+       from the first edge that samples the port high to seven edges after it,
+       under a profile committed and adopted before the pulse),
        ``test_top_header.py::test_large_presetn_at_strobe``,
        ``test_regs.py`` (``presetn_mid_traffic``), ``test_hbank.py``
        (``presetn_keeps_contents``)
      - ``resets_presetn``: a read queued during the reset completes at the
        first edge of ``apb_pready``. ``test_large_status_after_presetn``: a
-       ``STATUS`` read is the first access. ``presetn_mid_traffic``: an access
+       ``STATUS`` read is the first access. ``test_large_profile_presetn_handover``:
+       three ``STATUS`` reads queued during the reset, the first completing at
+       the first edge of ``apb_pready``. ``presetn_mid_traffic``: an access
        in the first ready cycle. ``presetn_keeps_contents``: a bank write in
        the first ready cycle while a search holds the bank, refused.
 

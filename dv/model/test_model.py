@@ -608,19 +608,100 @@ def test_tx_status_sampling_edge():
     build = BUILDS["small"]
     w = build.w
     rng = np.random.default_rng(32)
-    first = Profile(200, 176, 12, tag=4)
+    first = Profile(200, 180, 10, tag=4)
     second = Profile(255, 225, 15, tag=5)
     reg = RegModel(build)
     tx = TxModel(build, first)
     reg.attach("tx", tx)
 
-    # the second message starts in the beat of edge 111, its commit completes at edge 104
+    # the first message ends and the second starts in the beat of edge 111, the commit completes
+    # at edge 104
     tx.commit(104, second)
     for beat in range(14):
         tx.beat(100 + beat, rng.integers(0, build.order, w).tolist())
     assert [m["start_edge"] for m in tx.messages()] == [100, 111]
     status = {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in (105, 106, 112, 113)}
     assert status == {105: 4 << 8, 106: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}
+
+
+@pytest.mark.parametrize("commit_edge, status", [
+    (104, {110: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}),
+    (109, {110: 4 << 8, 111: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}),
+    (110, {111: 4 << 8, 112: 4 << 8 | 1 << 17, 113: 5 << 8}),
+])
+def test_tx_adopt_at_message_end(commit_edge, status):
+    """A message that ends on a beat boundary with no input after it adopts the pending profile at
+    the edge after its last beat, and the next message carries it."""
+    build = BUILDS["small"]
+    w = build.w
+    rng = np.random.default_rng(33)
+    first = Profile(200, 176, 12, tag=4)
+    second = Profile(255, 225, 15, tag=5)
+    reg = RegModel(build)
+    tx = TxModel(build, first)
+    reg.attach("tx", tx)
+
+    # eleven beats from edge 100 end the message at edge 110
+    tx.commit(commit_edge, second)
+    for beat in range(first.k // w):
+        tx.beat(100 + beat, rng.integers(0, build.order, w).tolist())
+    assert {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in status} == status
+    tx.finish(120)
+    assert tx.current_profile == second and tx.pending is None
+    assert tx.status(110) == (first, second) and tx.status(111) == (second, None)
+
+    tx.beat(130, rng.integers(0, build.order, w).tolist())
+    assert [(m["start_edge"], m["end_edge"], m["tag"]) for m in tx.messages()] == [(100, 110, 4), (130, None, 5)]
+
+
+def test_rx_adopt_after_codeword_end():
+    """A codeword that ends on a beat boundary with no strobe after it adopts the pending profile
+    at the next edge."""
+    build = BUILDS["small"]
+    w = build.w
+    rng = np.random.default_rng(35)
+    first = Profile(13 * w, 13 * w - 32, 16, tag=2)
+    second = Profile(200, 180, 10, tag=3)
+    reg = RegModel(build)
+    rx = RxModel(build, first)
+    reg.attach("rx", rx)
+    word = RsCode(build, first).encode(random_message(build, first, rng))
+    stream, items = stream_of(build, rng, [(word, {})])
+    rx.commit(104, second)
+    end = pcs.feed(rx, stream.cycles(), first_edge=100 - items[0]["first_beat"]) - 1
+    assert rx.codewords()[0]["start_edge"] == 100 and end == 112
+    rx.finish(end + 10)
+    status = {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in (end + 2, end + 3)}
+    assert status == {end + 2: 1 << 16 | 2, end + 3: 3}
+
+
+def test_presetn_handover_edge():
+    """The reset profile is committed two edges after presetn is released inside the block, which
+    is the second edge that samples the port high, so a start at that edge keeps the old profile."""
+    build = BUILDS["small"]
+    w = build.w
+    rng = np.random.default_rng(34)
+    reset = build.reset_profile
+    running = Profile(200, 180, 10, tag=6)
+    assert regmap.release_edge(50) == 51 and regmap.handover_edge(50) == 53
+
+    # the open message ends four symbols into the beat of the next start
+    for start in range(50, 57):
+        tx = TxModel(build, running)
+        tx.commit(regmap.handover_edge(50), reset)
+        for edge in range(start - 11, start + 1):
+            tx.beat(edge, rng.integers(0, build.order, w).tolist())
+        opened = [(m["start_edge"], m["tag"]) for m in tx.messages()]
+        assert opened == [(start - 11, running.tag), (start, (running if start <= 53 else reset).tag)]
+
+        rx = RxModel(build, running)
+        rx.registers_reset(46, reset)
+        rx.commit(regmap.handover_edge(50), reset)
+        word = RsCode(build, running).encode(random_message(build, running, rng))
+        stream, items = stream_of(build, rng, [(word, {})])
+        pcs.feed(rx, stream.cycles(), first_edge=start - items[0]["first_beat"])
+        assert rx.codewords()[0]["start_edge"] == start
+        assert rx.codewords()[0]["tag"] == (running if start <= 53 else reset).tag
 
 
 # registers

@@ -1,5 +1,5 @@
 from crs_model.build import LATENCY
-from crs_model.regs import COUNTERS, IRQ_STATUS, RegModel
+from crs_model.regs import COUNTERS, IRQ_STATUS, RegModel, handover_edge, release_edge
 from crs_model.rx import RxModel
 from crs_model.tx import TxModel
 
@@ -8,10 +8,6 @@ from .fields import flat_levels, rx_out_user, tx_out_user, unpack_symbols
 
 READ_LATE = set(COUNTERS) | {IRQ_STATUS}
 MAX_REPORTS = 25
-
-# presetn hands the reset profile over as a commit at its release inside the block, which is
-# four edges before apb_pready rises and five before the first access can complete
-HANDOFF_LEAD = 5
 
 
 class Mismatches(list):
@@ -34,14 +30,6 @@ class Scoreboard:
         self.outputs = []
 
     # pass one: datapath models and the register shadow
-    def _preset_window(self, record):
-        """First edge at which apb_pready is seen high again after the assertion."""
-        edge = record.release
-        for low in self.bench.pready_low:
-            if low == edge:
-                edge += 1
-        return edge
-
     def _datapath_pass(self):
         bench, build = self.bench, self.build
         rx = RxModel(build, build.reset_profile)
@@ -57,9 +45,9 @@ class Scoreboard:
         for record in bench.resets[1:]:
             events.append((record.first, -1, record.name, record))
             if record.name == "presetn":
-                events.append((self._preset_window(record) - HANDOFF_LEAD, 2, "preset_release", record))
+                events.append((handover_edge(record.release), 2, "preset_handover", record))
             elif record.release is not None:
-                events.append((record.release, -1, "rst_n_release", record))
+                events.append((release_edge(record.release), -1, "rst_n_release", record))
         for record in bench.apb_log:
             events.append((record.edge, 1, "apb", record))
         events.sort(key=lambda item: (item[0], item[1]))
@@ -79,7 +67,7 @@ class Scoreboard:
                 tx.release(edge)
             elif kind == "presetn":
                 reg.reset(datapath=False, edge=edge)
-            elif kind == "preset_release":
+            elif kind == "preset_handover":
                 rx.commit(edge, build.reset_profile)
                 tx.commit(edge, build.reset_profile)
             elif kind == "apb":
@@ -260,10 +248,11 @@ class Scoreboard:
     def _register_pass(self):
         bench, build = self.bench, self.build
         reg = RegModel(build)
+        # events up to the release of presetn inside the block are not counted
         windows = []
         for record in bench.resets[1:]:
             if record.name == "presetn":
-                windows.append((record.first, self._preset_window(record)))
+                windows.append((record.first, release_edge(record.release) + 1))
         events = [(record.edge, 0, record) for record in bench.apb_log]
         events += [(out.edge, 1, out) for out in self.outputs]
         events += [(first, -1, None) for first, _ in windows]

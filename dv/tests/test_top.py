@@ -118,6 +118,20 @@ def test_large_status_after_presetn():
     run("large", "top_profiles", "status_after_presetn")
 
 
+def test_large_profile_presetn_handover():
+    run("large", "top_profiles", "presetn_handover_edge")
+
+
+@pytest.mark.xfail(reason="a STATUS read two edges after a transmit commit shows neither the transmit pending bit "
+                          "nor the new tag, where the STATUS rule shows the commits of edge r - 2")
+def test_large_profile_tx_message_end():
+    run("large", "top_profiles", "tx_adopt_at_message_end")
+
+
+def test_large_profile_tx_status_after_end():
+    run("large", "top_profiles", "tx_status_after_message_end")
+
+
 def test_small_profile_switches():
     run("small", "top_profiles", "switch_traffic")
 

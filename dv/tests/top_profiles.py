@@ -1,11 +1,11 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 from crs_model import Profile
+from crs_model.regs import handover_edge
 
 from tb import apb as regs
 from tb.fields import rx_out_user
 from tb.plan import Plan
-from tb.scoreboard import HANDOFF_LEAD
 from tb.traffic import finish, random_profile, seed_for, setup
 from top_tx import tx_codewords
 
@@ -559,7 +559,7 @@ async def presetn_traffic(dut):
             records = [await bench.apb_done(count) for count in counts]
             low = [e for e in bench.pready_low if e >= record.first]
             ready = max(low) + 1
-            lane.tx_commits.append((ready - HANDOFF_LEAD, build.reset_profile))
+            lane.tx_commits.append((handover_edge(record.release), build.reset_profile))
             if number:
                 lane.tx_commits.append((records[-1].edge, after))
             accesses.append((record, ready, records))
@@ -588,7 +588,7 @@ async def presetn_traffic(dut):
     messages = board.tx.messages()
     for (index, held, expected, held_end), (record, ready, records) in zip(strobes, accesses):
         edge = plan.start + index
-        assert ready - HANDOFF_LEAD < plan.start + held_end and records[-1].edge < plan.start + held_end, \
+        assert handover_edge(record.release) < plan.start + held_end and records[-1].edge < plan.start + held_end, \
             f"codeword at the presetn edge {edge} ended before the reset profile or the commit after it"
         low = [e for e in bench.pready_low if record.first <= e <= ready]
         assert low == list(range(record.first, ready)), f"apb_pready not low over the whole presetn at {edge}"
@@ -753,3 +753,195 @@ async def status_after_presetn(dut):
     counter_reads(bench)
     assert read.data >> 16 & 3 == 3, f"STATUS 0x{read.data:x} in the first cycle after presetn shows no pending profile"
     assert board.tx.messages(), "no transmit traffic"
+
+
+async def start_plan_at(bench, plan, edge):
+    """Send a receive schedule so that its index 0 is accepted at the edge."""
+    await bench.rx_drain()
+    if bench.now() > edge - 3:
+        raise AssertionError(f"receive schedule for edge {edge} started too late")
+    await bench.falling_after(edge - 2)
+    plan.start = edge
+    bench.rx_send(plan.stream.cycles())
+
+
+@cocotb.test()
+async def presetn_handover_edge(dut):
+    bench, registers, coder = await setup(dut, seed_for(1106), 40000)
+    build, rng = bench.build, bench.rng
+    reset = build.reset_profile
+    lane = Lane(bench, registers)
+    handover_after = handover_edge(0)
+    placements = []
+
+    # one presetn pulse for each offset of the receive strobe and the transmit message start from
+    # the first edge that samples presetn high
+    for offset in range(handover_after + 5):
+        profile = random_profile(build, rng, 40 + offset, n=rng.randint(build.n_max - 120, build.n_max),
+                                 soft_en=0)
+        await bench.rx_drain()
+        await bench.tx_source.wait()
+        base = bench.now()
+        commit_edge = base + 10
+        first_start = base + 45
+
+        plan = Plan(bench, coder, profile)
+        while plan.index < 75:
+            plan.codeword(errors=rng.randint(0, profile.t))
+        strobe_index = plan.index
+        plan.assume(reset, strobe_index - offset + handover_after)
+        held = plan.codeword(errors=rng.randint(0, profile.t))
+        expected = profile if offset <= handover_after else reset
+        assert held["profile"] == expected
+        for _ in range(2):
+            plan.codeword(errors=rng.randint(0, reset.t))
+        plan.filler()
+        start = base + 12
+        strobe = start + strobe_index
+        release = strobe - offset
+        hold = rng.randint(3, 6)
+
+        async def transmit(strobe=strobe, first_start=first_start):
+            await lane.start_at(first_start)
+            await lane.start_at(strobe, then=24)
+
+        async def pulse(release=release, hold=hold):
+            await bench.edge_at(release - hold - 1)
+            record = await bench.reset_assert("presetn")
+            assert record.first == release - hold, f"presetn first seen at {record.first}, planned {release - hold}"
+            counts = registers.queue([(False, regs.STATUS, 0, 0xF)] * 3)
+            await bench.edge_at(release - 1)
+            await bench.reset_release(record)
+            assert record.release == release, f"presetn first seen high at {record.release}, planned {release}"
+            lane.tx_commits.append((handover_edge(record.release), reset))
+            return record, [await bench.apb_done(count) for count in counts]
+
+        tasks = [cocotb.start_soon(lane.commit(profile, commit_edge)),
+                 cocotb.start_soon(transmit()),
+                 cocotb.start_soon(start_plan_at(bench, plan, start))]
+        pulsing = cocotb.start_soon(pulse())
+        for task in tasks:
+            await task
+        record, reads = await pulsing
+        placements.append(dict(expected=expected, plan=plan, held=held, strobe=strobe, record=record,
+                               reads=reads))
+    await bench.rx_drain()
+    await bench.tx_source.wait()
+    lane.feed(30)
+    for placement in placements:
+        record, plan = placement["record"], placement["plan"]
+        bench.log.info(f"presetn low at edges {record.first} to {record.release - 1}, strobe and message start at "
+                       f"{placement['strobe']} under tag {placement['expected'].tag}, receive schedule from "
+                       f"{plan.start}, STATUS " + ", ".join(f"0x{r.data:05x} at {r.edge}" for r in placement["reads"]))
+    board = await finish(bench, registers, coder)
+    lane.check_targets()
+    check_tx_words(board, lane)
+
+    messages = {m["start_edge"]: m for m in board.tx.messages()}
+    for placement in placements:
+        plan, held, record = placement["plan"], placement["held"], placement["record"]
+        expected, strobe = placement["expected"], placement["strobe"]
+        handover = handover_edge(record.release)
+        plan.check_edges()
+        check_rx_tags(plan)
+        word, user = plan.released(held)
+        assert user["eop"] and user["eop_idx"] == plan.slots(held)[-1][1], \
+            f"receive codeword at edge {strobe} did not end where n = {expected.n} puts it"
+        assert user["eop_tag"] == expected.tag and word == held["word"], \
+            f"receive codeword at edge {strobe}, handover at {handover}: tag {user['eop_tag']}, expected {expected.tag}"
+        message = messages.get(strobe)
+        assert message is not None, f"no transmit message starts at edge {strobe}"
+        assert message["profile"] == expected, \
+            f"transmit message at edge {strobe}, handover at {handover}: tag {message['tag']}, expected {expected.tag}"
+        for read in placement["reads"]:
+            for shift, pending_bit, direction in ((0, 16, "receive"), (8, 17, "transmit")):
+                tag, pending = read.data >> shift & 0xFF, read.data >> pending_bit & 1
+                assert pending or tag == reset.tag, \
+                    f"STATUS 0x{read.data:x} at edge {read.edge} shows the {direction} side neither pending nor reset"
+
+
+async def message_end_cases(dut, seed, timings):
+    """Messages that end on a beat boundary at edge e with a transmit commit pending and no input
+    after them, then a whole message under the committed profile. Each timing gives the commit edge
+    and the first of three STATUS reads, two edges apart, relative to e."""
+    bench, registers, coder = await setup(dut, seed, 20000)
+    build, rng = bench.build, bench.rng
+    w = build.w
+    lane = Lane(bench, registers)
+    cases = []
+    for number, (commit_at, read_at) in enumerate(timings):
+        first = aligned_profile(build, rng, 60 + 2 * number)
+        second = aligned_profile(build, rng, 61 + 2 * number)
+        await bench.tx_source.wait()
+        await ClockCycles(dut.clk, 8)
+        await lane.commit(first, bench.now() + 10, regs.COMMIT_TX)
+        lane.feed(first.k // w - 1)
+        await bench.tx_source.wait()
+        await ClockCycles(dut.clk, 4)
+        end = bench.now() + 16
+        commit_edge = end + commit_at
+
+        async def last_beat(end=end):
+            await bench.falling_after(end - 2)
+            lane.targets.append((end, len(bench.tx_in)))
+            lane.feed(1)
+
+        feeding = cocotb.start_soon(last_beat())
+        commit = [(True, regs.PROF_NK, regs.nk_word(second), 0xF),
+                  (True, regs.PROF_CTL, regs.ctl_word(second), 0xF),
+                  (True, regs.COMMIT, regs.COMMIT_TX, 0xF)]
+        reads = [(False, regs.STATUS, 0, 0xF)] * 3
+        if read_at == commit_at + regs.ACCESS_CYCLES:
+            records = await lane.program(commit + reads, 2, commit_edge)
+        else:
+            reading = cocotb.start_soon(lane.program(reads, 0, end + read_at))
+            records = await lane.program(commit, 2, commit_edge) + await reading
+        await feeding
+        assert not records[2].slverr, f"commit of {second} refused"
+        lane.tx_commits.append((commit_edge, second))
+
+        # the next message after a gap, whole, so the encoder is empty again
+        await ClockCycles(dut.clk, rng.randint(10, 40))
+        lane.feed(second.k // w)
+        cases.append(dict(first=first, second=second, end=end, commit_edge=commit_edge, reads=records[3:]))
+    await bench.tx_source.wait()
+    for case in cases:
+        bench.log.info(f"message under tag {case['first'].tag} ends at edge {case['end']}, commit of tag "
+                       f"{case['second'].tag} at {case['commit_edge']}, STATUS "
+                       + ", ".join(f"0x{r.data:05x} at {r.edge}" for r in case["reads"]))
+    board = await finish(bench, registers, coder)
+    lane.check_targets()
+    check_tx_words(board, lane)
+
+    # a message is open through the edge of its last symbol, so the pending profile is adopted at
+    # the next edge
+    messages = board.tx.messages()
+    for case in cases:
+        first, second, end, commit_edge = case["first"], case["second"], case["end"], case["commit_edge"]
+        ended = [m for m in messages if m["end_edge"] == end]
+        assert ended and ended[0]["tag"] == first.tag, f"no message under tag {first.tag} ends at edge {end}"
+        following = [m for m in messages if m["start_edge"] > end][0]
+        assert following["profile"] == second, \
+            f"message after the end at edge {end} has tag {following['tag']}, expected {second.tag}"
+        for read in case["reads"]:
+            seen = read.edge - 2
+            if seen < commit_edge:
+                expected = first.tag << 8
+            elif seen <= end:
+                expected = first.tag << 8 | 1 << 17
+            else:
+                expected = second.tag << 8
+            assert read.data & 0x2FF00 == expected, \
+                f"STATUS 0x{read.data:x} at edge {read.edge}, message end {end}, commit {commit_edge}: " \
+                f"expected transmit bits 0x{expected:x}"
+
+
+@cocotb.test()
+async def tx_adopt_at_message_end(dut):
+    # the reads start two edges after the commit
+    await message_end_cases(dut, seed_for(1107), [(-4, -2), (-2, 0), (-1, 1), (-4, -2)])
+
+
+@cocotb.test()
+async def tx_status_after_message_end(dut):
+    await message_end_cases(dut, seed_for(1108), [(-6, 0), (-6, 1), (-8, 0), (-5, 1)])

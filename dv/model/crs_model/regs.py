@@ -39,7 +39,21 @@ HBANK_BASE = (0x1000, 0x2000)
 STATUS_BANK_VALID = 18
 STATUS_LAG = 2
 
+# reset release and the reset-profile commit after presetn, in edges
+RELEASE_SAMPLES = 2
+HANDOVER_AFTER_RELEASE = 2
+
 DIRECTIONS = ("rx", "tx")
+
+
+def release_edge(first_high):
+    """Edge at which a reset is released inside the block, from the first edge that samples its port high."""
+    return first_high + RELEASE_SAMPLES - 1
+
+
+def handover_edge(first_high):
+    """Edge at which the commit of the reset profile completes after presetn."""
+    return release_edge(first_high) + HANDOVER_AFTER_RELEASE
 
 
 def strobe_mask(strb):

@@ -73,6 +73,7 @@ class RxModel:
         self._rejected = []
         self._codes = {}
         self._held = False
+        self._ended = None
         self._trail = [(None, current_profile, None)]
         self.headers = HeaderSide(build)
 
@@ -146,6 +147,7 @@ class RxModel:
 
         # assumption: a rejected strobe adopts the pending profile as a start would
         self._adopt()
+        self._ended = None
         profile = self._current
         tuser = out.tuser
         tuser["sop_idx"] = sop_idx
@@ -178,6 +180,7 @@ class RxModel:
             self._open = None
         self._current = self.last_committed
         self._pending = None
+        self._ended = None
         self._held = True
         self.headers.reset(edge)
         self._time = edge if self._time is None else max(self._time, edge)
@@ -188,6 +191,7 @@ class RxModel:
         self._advance(edge)
         self._current = self.last_committed
         self._pending = None
+        self._ended = None
         self._held = False
         self._mark(edge)
 
@@ -248,17 +252,28 @@ class RxModel:
             self._current = self._pending
             self._pending = None
 
+    def _settle(self, edge):
+        # assumption: a codeword is open through the edge of its last symbol, so a pending profile
+        # is adopted at the next edge
+        if self._ended is not None and self._ended < edge:
+            ended, self._ended = self._ended, None
+            if self._open is None:
+                self._adopt()
+            self._mark(ended + 1)
+
     def _advance(self, edge):
         while self._commits and self._commits[0][0] < edge:
             commit_edge, profile = self._commits.pop(0)
             self._idle_until(commit_edge)
+            self._settle(commit_edge)
             self._pending = profile
             self.last_committed = profile
             # assumption: with nothing open the commit is taken at once, inside the two-cycle window
-            if self._open is None:
+            if self._open is None and self._ended is None:
                 self._adopt()
             self._mark(commit_edge)
         self._idle_until(edge - 1)
+        self._settle(edge)
 
     def _idle_until(self, edge):
         if self._time is None:
@@ -297,6 +312,7 @@ class RxModel:
         cw.end_edge = edge
         cw.released = list(cw.received)
         self._open = None
+        self._ended = None
         self._adopt()
 
     def _consume(self, out, levels, start, stop, edge):
@@ -314,9 +330,8 @@ class RxModel:
         elif len(cw.received) == cw.length:
             self._close(out, start + take - 1, edge)
 
-        # a pending profile becomes current as soon as nothing is open
         if self._open is None:
-            self._adopt()
+            self._ended = edge
 
     def _close(self, out, eop_idx, edge):
         cw = self._open

@@ -18,6 +18,7 @@ class TxModel:
         self._epoch = 0
         self._codes = {}
         self._held = False
+        self._ended = None
         self._trail = [(None, current_profile, None)]
 
     @property
@@ -31,7 +32,7 @@ class TxModel:
         return self._pending
 
     def status(self, edge):
-        """Current and pending profile after the commits and message starts of `edge` and earlier."""
+        """Current and pending profile after the commits, starts and ends of `edge` and earlier."""
         self.finish(edge)
         for at, current, pending in reversed(self._trail):
             if at is None or at <= edge:
@@ -55,6 +56,7 @@ class TxModel:
         for symbol in symbols:
             if self._message is None:
                 self._adopt()
+                self._ended = None
                 self._message = dict(profile=self._current, symbols=[], start_edge=edge,
                                      end_edge=None, epoch=self._epoch)
                 self._records.append(self._message)
@@ -64,6 +66,7 @@ class TxModel:
                 message["end_edge"] = edge
                 message["codeword"] = self._code(message["profile"]).encode(message["symbols"])
                 self._message = None
+                self._ended = edge
         self._mark(edge)
 
     def finish(self, edge):
@@ -78,6 +81,7 @@ class TxModel:
             self._message = None
         self._current = self.last_committed
         self._pending = None
+        self._ended = None
         self._held = True
         self._epoch += 1
         self._time = edge if self._time is None else max(self._time, edge)
@@ -88,6 +92,7 @@ class TxModel:
         self._advance(edge)
         self._current = self.last_committed
         self._pending = None
+        self._ended = None
         self._held = False
         self._mark(edge)
 
@@ -145,11 +150,22 @@ class TxModel:
             self._current = self._pending
             self._pending = None
 
+    def _settle(self, edge):
+        # assumption: a message is open through the edge of its last symbol, so a pending profile
+        # is adopted at the next edge
+        if self._ended is not None and self._ended < edge:
+            ended, self._ended = self._ended, None
+            if self._message is None:
+                self._adopt()
+            self._mark(ended + 1)
+
     def _advance(self, edge):
         while self._commits and self._commits[0][0] < edge:
             commit_edge, profile = self._commits.pop(0)
+            self._settle(commit_edge)
             self._pending = profile
             self.last_committed = profile
-            if self._message is None:
+            if self._message is None and self._ended is None:
                 self._adopt()
             self._mark(commit_edge)
+        self._settle(edge)

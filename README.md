@@ -184,15 +184,13 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   cycles in which `m_axis_tx_tready` holds the output, because no symbol moves
   in them. A hold longer than about one codeword time would carry any commit
   past two codeword times of wall clock.
-- The scoreboard hands the reset profile to the datapaths as a commit at the
-  release of `presetn` inside the block, five edges before the first access
-  can complete. The register-block bench puts the commit pulse two edges
-  later, and `test_small_profile_presetn` passes with either edge, so no case
-  pins down the edge of the handover.
-- The transmit model adopts a pending profile at the end of a message only
-  when the next symbol arrives. A message that ends on a beat boundary with
-  no input after it would leave the profile pending in the model, and no case
-  reads `STATUS` in that state, so the design's adoption there is not checked.
+- A `STATUS` read that completes two edges after a transmit commit shows
+  neither the transmit pending bit nor the new transmit tag, whether a
+  message is open or the encoder is idle. The receive side shows its commit
+  in the same read, and a read four edges after the commit shows the transmit
+  side as the model does. The interface specification (section Registers)
+  has a read at edge r show the commits of edge r − 2, so
+  `test_large_profile_tx_message_end` is marked as an expected failure.
 - In the soft overload test a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock at the ports, so the
   second case is not known to be provoked at the top level. The headers of that
