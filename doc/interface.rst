@@ -406,6 +406,10 @@ profile:
 * or as soon as no codeword is open: within two cycles of the commit when
   none is open, otherwise when the open codeword ends or is aborted.
 
+A codeword start adopts at the edge that accepts its start strobe or its first
+symbol, and a codeword end at the edge after the one that transfers its last
+symbol.
+
 A codeword keeps its profile from its start to its release, whatever commits
 follow. The profile tag of every codeword appears at its start and end in
 ``m_axis_rx_tuser`` and at its start in ``m_axis_tx_tuser``, and ``STATUS``
@@ -518,8 +522,10 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - [7:0] receive current tag, [15:8] transmit current tag, [16] receive
        pending, [17] transmit pending, [18] bank 0 valid, [19] bank 1 valid.
        Bits 17:0 show the datapaths' own state and have no reset value of their
-       own. A read that completes at edge r shows the commits and codeword
-       starts of edge r − 2 and earlier.
+       own. A read that completes at edge r shows the adoptions of edge
+       r − 2 and earlier, the receive side's commits of edge r − 2 and
+       earlier and the transmit side's commits of edge r − 3 and earlier
+       (see Profiles for the edge of an adoption).
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
@@ -635,9 +641,11 @@ the bank invalid, unless every rule holds:
 
 A bank is in use while the receive side's committed, current or pending profile
 names it, or while a header that names it is being decoded. A write that
-completes at edge r sees the receive side's current and pending profiles and
-its header searches as a ``STATUS`` read does, as of the codeword starts and
-ends of edge r − 2 and earlier. Every write to a bank in use completes with
+completes at edge r sees the receive side's current and pending profiles as a
+``STATUS`` read does, as of the adoptions of edge r − 2 and earlier. A header
+search holds its bank from its start strobe until its result is merged. The
+length of a search is not specified to the cycle, so a write within a few
+edges of the end of a search can find the bank either way. Every write to a bank in use completes with
 PSLVERR and changes nothing. While a bank is valid,
 writes to its rows and descriptor words complete with PSLVERR, and ``CTRL`` can
 clear valid when the bank is not in use. ``presetn`` clears both valid bits and
