@@ -199,18 +199,17 @@ yet, so ``syn/sta.tcl`` turns off recovery and removal checks.
 Results
 -------
 
-The figures below are from ``make synth`` runs (the ``units`` target for
-single units, the ``link`` target for the block). The rows of the linked
-``crs_hdr_dec`` and of the block are from the RTL before the last change of the
-header search path, as described below the table. Cells and area are the Yosys
-statistics of the mapped netlist, macros included. Slack is the worst setup
-slack at the WC corner after synthesis, over all paths and over register-to-register paths
-alone. For ``crs_chase``, ``crs_hdr_dec`` and the block the cells and area
-are those of the linked design, every instance of a lane or context counted.
-No wire parasitics exist before placement, so every slack is optimistic. Run
-time and peak memory are those of the flow's synthesis steps,
-on a machine shared with other builds (load 20 to 40 on 8 cores), so the run
-times are long by a factor of two or more.
+The figures below are from one ``make synth`` run of every unit and of the
+linked block on the current RTL (the ``units`` target for single units, the
+``link`` target for the block). Cells and area are the Yosys statistics of the
+mapped netlist, macros included. Slack is the worst setup slack at the WC
+corner after synthesis, over all paths and over register-to-register paths
+alone. For ``crs_chase``, ``crs_hdr_dec`` and the block the cells and area are
+those of the linked design, every instance of a lane or context counted. No
+wire parasitics exist before placement, so every slack is optimistic. Run time
+and peak memory are those of the flow's synthesis steps, on a machine shared
+with other builds (load 12 to 36 on 8 cores), so the run times are long by a
+factor of two or more.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -229,7 +228,7 @@ times are long by a factor of two or more.
      - 0
      - 1,382
      - 1,485
-     - 173
+     - 32
      - 354
    * - ``crs_syndrome``
      - 100,832
@@ -237,7 +236,7 @@ times are long by a factor of two or more.
      - 0
      - 1,127
      - 1,386
-     - 2,021
+     - 928
      - 497
    * - ``crs_bm``
      - 97,619
@@ -245,7 +244,7 @@ times are long by a factor of two or more.
      - 0
      - 1,338
      - 1,365
-     - 1,633
+     - 727
      - 495
    * - ``crs_chien_forney``
      - 212,683
@@ -253,23 +252,23 @@ times are long by a factor of two or more.
      - 0
      - 1,037
      - 1,184
-     - 3,966
-     - 1,006
+     - 2,153
+     - 1,017
    * - ``crs_delay_buffer``
      - 14,111
      - 29,472
      - 10
      - 1,140
      - 1,608
-     - 44
-     - 319
+     - 67
+     - 318
    * - ``crs_soft_queue``
      - 38,694
      - 10,871
      - 2
      - 925
      - 1,195
-     - 169
+     - 276
      - 377
    * - ``crs_rx_out``
      - 70,264
@@ -277,15 +276,15 @@ times are long by a factor of two or more.
      - 0
      - 1,128
      - 1,406
-     - 813
-     - 439
+     - 975
+     - 438
    * - ``crs_lrs_select``
      - 76,992
      - 10,359
      - 0
      - 998
      - 1,032
-     - 642
+     - 576
      - 567
    * - ``crs_chase`` (eight lanes linked)
      - 577,515
@@ -293,40 +292,40 @@ times are long by a factor of two or more.
      - 0
      - 989
      - 1,016
-     - 5,476
-     - 2,063
+     - 2,437
+     - 2,033
    * - ``crs_hdr_dec`` (16 contexts linked)
-     - 1,243,970
-     - 131,447
+     - 1,247,031
+     - 132,719
      - 0
-     - −292
-     - −292
-     - 3,085
-     - 1,462
+     - 46
+     - 46
+     - 2,356
+     - 1,463
    * - ``crs_encoder``
      - 167,258
      - 35,779
      - 5
      - 1,030
      - 1,183
-     - 1,387
-     - 701
+     - 1,969
+     - 699
    * - ``crs_regs``
      - 142,254
      - 18,817
      - 0
      - 456
      - 456
-     - 2,119
+     - 2,210
      - 630
    * - ``crs_rsfec_top`` (linked block)
-     - 2,770,748
-     - 383,576
+     - 2,773,809
+     - 384,849
      - 17
-     - −292
-     - −292
-     - 487
-     - 9,170
+     - 46
+     - 46
+     - 282
+     - not recorded
 
 .. list-table:: Repeated modules, mapped once and linked into their units (``make synth``)
    :header-rows: 1
@@ -343,43 +342,35 @@ times are long by a factor of two or more.
      - 6,557
      - 501
      - 623
-     - 921
+     - 129
      - 435
    * - ``crs_chase_lane`` (one Chase lane)
      - 16,610
      - 2,530
      - 978
      - 1,274
-     - 259
-     - 317
+     - 124
+     - 318
 
 The winner search across the eight Chase lanes meets the clock in the linked
 ``crs_chase`` (+989 ps worst, +1,016 ps register to register). The linked
-``crs_hdr_dec`` misses it by 292 ps on 2,818 endpoints. Its worst path starts
-at a bit of the registered bank descriptor (``desc_q``, fanout 129), runs
-through one context's move decision to its extension request (about 1,220 ps),
-then through the prefix count of the 16 requests, the room compare and the
-13-bit add into ``granted_q`` of ``crs_hdr_search`` (−292 ps). The same request
-through the grant back into the contexts' path registers ends at −240 ps.
-A context alone meets the clock, because the grant loop only closes across
-the contexts. The path was then changed in the RTL (see the table of paths
-below), and the context was synthesized again alone (the figure above, +501 ps
-from +259 ps, its request about 240 ps earlier). The linked ``crs_hdr_dec``
-and the block were not synthesized again after that change, so their figures
-here are from the RTL before it.
+``crs_hdr_dec`` meets it with +46 ps. Its worst path runs from a context's
+metric register through its extension request and the prefix count of the 16
+requests into ``granted_q`` of ``crs_hdr_search``, the path that missed by
+292 ps before the two changes in the table of paths below.
 
-The linked block fails on 2,818 endpoints, exactly those of ``crs_hdr_dec``
-above with the same −292 ps, so no path between units fails. The worst path
-through the ports is +490 ps (an APB read through ``crs_regs``). The block's
-timing run leaves out the paths through the four synchronized reset nets
-(``syn/link_timing.tcl``). Each leaves ``crs_reset_sync`` as one net through
-one gate into thousands of pins (6,595 for the datapath reset), because every
-unit was mapped with its reset as an ideal input port, and the first run of
-the block put the flop behind that gate at −33,482 ps. That figure is the
-delay of one unbuffered gate, not of a logic path, and layout buffers the net
-and checks it as recovery and removal. The run time and peak memory of the
-block row are those of the glue synthesis and of the linked timing run in
-OpenSTA, which held 9.2 GB.
+The linked block meets the clock with +46 ps on the same path, so no path
+between units is worse. The worst path through the ports is +490 ps (an APB
+read through ``crs_regs``). The block's timing run leaves out the paths through
+the four synchronized reset nets (``syn/link_timing.tcl``). Each leaves
+``crs_reset_sync`` as one net through one gate into thousands of pins (6,595
+for the datapath reset), because every unit was mapped with its reset as an
+ideal input port, and an earlier run of the block put the flop behind that gate
+at −33,482 ps. That figure is the delay of one unbuffered gate, not of a logic
+path, and layout buffers the net and checks it as recovery and removal. The run
+time of the block row is the wall-clock time of the glue synthesis and the
+linked timing run in OpenSTA, and its peak memory was not recorded in this run
+(an earlier run of the same step held 9.2 GB).
 
 ``crs_soft_queue`` is from its run after the probe change below.
 
@@ -446,7 +437,7 @@ reset ports.
        the forward move as one three-operand margin, and the next grant count
        is chosen late between sums formed from the registered count
      - request 980 ps after the clock in ``crs_hdr_ctx`` alone (about
-       1,220 ps before), unit slack +501 ps, decoder not rerun
+       1,220 ps before), unit slack +501 ps, linked decoder +46 ps
    * - ``crs_soft_queue`` and ``crs_rx_out``, the probe answered through a
        256-to-1 select of the live bits and start rows, from and back to
        ``probe_entry_q`` of the output stage, about 1.1 ns before wires

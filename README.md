@@ -106,7 +106,7 @@ figures in `dv/coverage_report/misses.tsv`.
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,388 of 3,396 lines (99.8%) and 4,061 of 4,094 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 12 of 12 hit, fewest `cp_reset_full_queue` (1) and `cp_t_plus_one_errors` (3) | `make coverage` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | two cores (`taskset`, `JOBS=2`, the suite before the overlapping-reset cases): 188 s lint, 304 s elab, 6,553 s test, 5 s coverage, 150 s formal, 2,430 s mutants, 160 min in all, over the limit (known issues); eight cores shared with two other jobs (load 10 to 26), the steps in two parallel chains: 484 s lint, 288 s elab, 2,375 s test, 2 s coverage, 64 s formal, 567 s mutants, every step passing, about 53 minutes along the longer chain | `bash .ci/run` steps (`make lint`, `elab`, `test`, `coverage`, `formal`, `mutants`) |
-| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit but `crs_hdr_dec` meets it, worst +259 ps (`crs_hdr_ctx`, one header context); `crs_chase` with its eight lanes linked +989 ps; `crs_hdr_dec` with its 16 contexts linked −292 ps on 2,818 endpoints (known issues); linked block (2,770,748 cells) −292 ps on the same endpoints and no other, paths through the four synchronized reset nets left to layout | `make synth` |
+| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +46 ps (`crs_hdr_dec` with its 16 contexts linked, the extension grant); `crs_regs` +456 ps, `crs_hdr_ctx` alone +501 ps, `crs_chase` with its eight lanes linked +989 ps; linked block (2,773,809 cells, 17 macros) +46 ps on the same path, paths through the four synchronized reset nets left to layout | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
 (`make -C syn pnr-<unit>`), with every net routed, no DRC violation and no
@@ -148,18 +148,6 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   document, section Gate-level checks. No X at a control output after reset
   has therefore been found or ruled out, and the netlist has not been
   compared with the model.
-- `crs_hdr_dec` misses 480 MHz after synthesis by 292 ps (`make synth`,
-  2,818 failing endpoints). The path runs from the registered bank descriptor
-  through one context's move decision to its extension request, then through
-  the prefix count of the 16 requests into the global extension count, and
-  the same request through the grant back into the contexts' path registers
-  ends at −240 ps. Two changes were made to this path: the grant as a prefix
-  count, then own copies of the metric table and threshold step in each
-  context, a one-sum forward test and a late-chosen count. The second change
-  takes about 240 ps off the request in a context synthesized alone
-  (`make -C syn units UNITS=crs_hdr_ctx`, +501 ps),
-  but `crs_hdr_dec` and the block were not synthesized again after it, so the
-  −292 ps figure is from before it and the path is not known to close.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
