@@ -182,8 +182,25 @@ and 20 % of the period outside the block.
      - all outputs
      - −104 ps (5 %)
 
-The minimum output delay is negative because it is the receiver's hold time
-less the shortest external path, which is taken as 5 % of the period.
+The minimum output delay is negative, so every output must hold its value
+for 104 ps after the clock edge. That is the minimum input delay that the
+receiving unit assumes, so the hold budgets of the two units meet at the port.
+
+Layout runs reference all four delays to the clock pin of one of the unit's
+own flops (``-reference_pin``, the first flop clock pin by name, macros left
+out) instead of the clock port. In the block the flops on the other side of a
+port are leaves of the same balanced clock tree as the unit's own, so a port
+path starts and ends at about the same insertion delay. A unit laid out alone
+builds only its own tree. Against the ideal clock port its inputs would be
+launched early and its outputs required early by the whole insertion delay,
+which makes input hold and output setup pessimistic by that delay and input
+setup and output hold optimistic by it. The reference pin carries the
+propagated latency of the unit's tree at each corner, so both ends of a port
+path see the same latency at WC and at BC, and the skew between the reference
+flop and the other leaves stays in every figure. A virtual clock with a
+source latency would give one latency for both corners, while the insertion
+delay at BC is only about two thirds of that at WC. Synthesis keeps the clock
+port, where the clock is ideal and the two references are the same.
 
 ``rst_n`` and ``presetn`` of ``crs_rsfec_top`` are false paths. Both assert
 asynchronously and are released inside the block by ``crs_reset_sync`` on a
@@ -469,7 +486,8 @@ Layout
 ------
 
 Each unit is placed and routed on its own with the flow's stock steps, from
-the same ``syn/config.mk`` and ``syn/crs_rsfec.sdc`` as synthesis. A unit that
+the same ``syn/config.mk`` and ``syn/crs_rsfec.sdc`` as synthesis, with the
+port delays referenced to one of the unit's flops (section Constraints). A unit that
 maps to more than about 30,000 cells at its large-build parameters is laid out
 with fewer symbols a beat. The field, the code limits and the pipeline stay as
 in the large build, so every register stage and every path that does not
@@ -488,6 +506,12 @@ can be run with its own target, for example ``make -C syn pnr-crs_rx_out`` or
 ``make -C syn pnr-crs_chase_lane``. A unit runs in its own flow variant
 (``<unit>_pnr``) from synthesis to the final report and then runs
 ``syn/pnr_sta.tcl``. The log of a unit is ``build/syn/<unit>_pnr.log``.
+
+``make -C syn pnr-recheck-<unit>`` runs ``syn/pnr_sta.tcl`` again on a
+finished layout under the current ``syn/crs_rsfec.sdc``, which replaces every
+constraint of the run, and prints the unit's row from that timing. It changes
+nothing in the layout, so a layout made under earlier constraints can be
+checked against the current ones.
 
 Units run one at a time even under ``-j``, because detailed routing of a unit
 of 15,000 cells peaks near 6 GB.
@@ -560,7 +584,8 @@ extracts after routing, propagates the clock and reports each of the WC and BC
 corners for setup and hold. Recovery and removal are turned on here, because
 the reset nets are buffered by then, and they count with setup and hold. The
 input and output delays are those of the synthesis constraints, a maximum and
-a minimum on every port.
+a minimum on every port, referenced to the unit's own flop as described in
+section Constraints.
 
 A unit passes when all of the following hold:
 

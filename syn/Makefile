@@ -34,7 +34,8 @@ ORFS = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 unexport TMPDIR
 
 .PHONY: synth units block link summary unit-crs_rsfec_top pnr pnr-summary gates-synth gates-join clean \
-  $(addprefix unit-,$(UNITS) $(BLOCK_UNITS) $(LEAF_UNITS)) $(addprefix pnr-,$(PNR_TOPS))
+  $(addprefix unit-,$(UNITS) $(BLOCK_UNITS) $(LEAF_UNITS)) $(addprefix pnr-,$(PNR_TOPS)) \
+  $(addprefix pnr-recheck-,$(PNR_TOPS))
 
 synth: block
 
@@ -91,6 +92,14 @@ $(addprefix pnr-,$(PNR_TOPS)): pnr-%:
 
 pnr-summary:
 	@./pnr_summary.sh $(WORK_HOME) $(PNR_UNITS) | tee $(WORK_HOME)/pnr_summary.txt
+
+# sign-off timing of a finished layout again, under the current constraints
+$(addprefix pnr-recheck-,$(PNR_TOPS)): pnr-recheck-%:
+	@echo "pnr recheck $*"
+	@rm -f $(WORK_HOME)/reports/asap7/crs_rsfec/$*_pnr/pnr_recheck_summary.txt
+	@$(PNR) DESIGN_NAME=$* PNR_RECHECK=1 run RUN_SCRIPT=$(CURDIR)/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_recheck \
+	   > $(WORK_HOME)/$*_pnr_recheck.log 2>&1 || echo "pnr recheck $* failed, see $(WORK_HOME)/$*_pnr_recheck.log"
+	@./pnr_summary.sh --recheck $(WORK_HOME) $*
 
 # small build of the whole block for the gate-level checks
 # The block is built bottom up as for timing, and the glue and every unit

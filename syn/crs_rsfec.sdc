@@ -10,11 +10,29 @@ set io_max [expr {round(0.20 * $clk_period)}]
 set io_min [expr {round(0.05 * $clk_period)}]
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock $clk_name -max $io_max $data_inputs
-set_input_delay -clock $clk_name -min $io_min $data_inputs
-set_output_delay -clock $clk_name -max $io_max [all_outputs]
-# receiver hold less the shortest external path, hence negative
-set_output_delay -clock $clk_name -min [expr {-$io_min}] [all_outputs]
+# port reference in layout
+# In the block the flops on the other side of a port hang on the same balanced
+# clock tree as the unit's own. A unit laid out alone builds only its own tree,
+# so layout times the ports against the clock pin of one of its flops, which
+# carries the tree's latency at each corner. Against the ideal clock port,
+# inputs would miss hold and outputs lose setup by the whole insertion delay.
+set port_reference {}
+if {[info exists ::env(LAYOUT)] && $::env(LAYOUT) eq "1"} {
+  set flop_clocks {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![get_property [get_lib_cells -of_objects [get_cells -of_objects $pin]] is_memory]} {
+      lappend flop_clocks [list [get_full_name $pin] $pin]
+    }
+  }
+  set port_reference [list -reference_pin [lindex [lsort -index 0 $flop_clocks] 0 1]]
+}
+
+set_input_delay -clock $clk_name -max $io_max {*}$port_reference $data_inputs
+set_input_delay -clock $clk_name -min $io_min {*}$port_reference $data_inputs
+set_output_delay -clock $clk_name -max $io_max {*}$port_reference [all_outputs]
+# An output must hold for io_min after the edge, the minimum input delay that
+# the receiving unit relies on.
+set_output_delay -clock $clk_name -min [expr {-$io_min}] {*}$port_reference [all_outputs]
 
 # asynchronous resets of the top
 # rst_n and presetn assert asynchronously and their release is synchronized

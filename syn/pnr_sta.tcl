@@ -1,5 +1,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+
+# A recheck times a finished layout again under the current constraints, and
+# every delay that they set replaces the one of the run.
+set recheck [expr {[info exists ::env(PNR_RECHECK)] && $::env(PNR_RECHECK) eq "1"}]
+if {$recheck} {
+  read_sdc $::env(SDC_FILE)
+}
+
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
@@ -7,8 +15,9 @@ set_propagated_clock [all_clocks]
 # with setup and hold.
 set sta_recovery_removal_checks_enabled 1
 
-set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
-set paths $::env(REPORTS_DIR)/pnr_timing.txt
+set stem [expr {$recheck ? "pnr_recheck" : "pnr"}]
+set summary [open $::env(REPORTS_DIR)/${stem}_summary.txt w]
+set paths $::env(REPORTS_DIR)/${stem}_timing.txt
 file delete $paths
 
 # slack per corner

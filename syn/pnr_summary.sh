@@ -1,6 +1,13 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
+# --recheck reads the timing of pnr_sta.tcl run again on a finished layout
+summary_name=pnr_summary.txt
+if [[ ${1:-} == --recheck ]]; then
+  summary_name=pnr_recheck_summary.txt
+  shift
+fi
+
 work_home=$1
 shift
 status=0
@@ -22,7 +29,7 @@ for unit in "$@"; do
   run=${unit}_pnr
   reports=$work_home/reports/asap7/crs_rsfec/$run
   logs=$work_home/logs/asap7/crs_rsfec/$run
-  summary=$reports/pnr_summary.txt
+  summary=$reports/$summary_name
   if [[ ! -s $summary ]]; then
     fail "no $summary"
     continue
