@@ -199,8 +199,9 @@ propagated latency of the unit's tree at each corner, so both ends of a port
 path see the same latency at WC and at BC, and the skew between the reference
 flop and the other leaves stays in every figure. A virtual clock with a
 source latency would give one latency for both corners, while the insertion
-delay at BC is only about two thirds of that at WC. Synthesis keeps the clock
-port, where the clock is ideal and the two references are the same.
+delay at BC is only about 60 % of that at WC (section Layout results).
+Synthesis keeps the clock port, where the clock is ideal and the two
+references are the same.
 
 ``rst_n`` and ``presetn`` of ``crs_rsfec_top`` are false paths. Both assert
 asynchronously and are released inside the block by ``crs_reset_sync`` on a
@@ -606,11 +607,13 @@ Layout results
 Every figure below is from ``make -C syn pnr-<unit>`` on the current RTL, one
 unit at a time with 3 threads, and from the table that ``syn/pnr_summary.sh``
 prints. ``crs_rx_front`` was laid out earlier with the same flow, and its RTL
-has not changed since. Slack is from ``syn/pnr_sta.tcl`` on the routed design
-with extracted parasitics. Cells after routing are the standard cells of the
-final design, hold buffers and clock buffers included. Run time is the sum of
-the logged flow steps on a machine shared with other builds (load 12 to 38 on
-8 cores), and peak memory is the largest of any step.
+has not changed since. ``crs_rx_front``, ``crs_rx_out`` and ``crs_syndrome``
+were laid out with the port delays referenced to the clock port, before the
+change described in section Constraints. Slack is from ``syn/pnr_sta.tcl`` on
+the routed design with extracted parasitics. Cells after routing are the
+standard cells of the final design, hold buffers and clock buffers included.
+Run time is the sum of the logged flow steps on a machine shared with other
+builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
 
 .. list-table:: Results of ``make pnr`` (``make -C syn pnr-<unit>``)
    :header-rows: 1
@@ -625,6 +628,7 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - Routed
      - Run time (min)
      - Peak memory (GB)
+     - Ports timed against
    * - ``crs_rx_front``
      - ``BEAT_SYMS`` 16
      - 10,839
@@ -635,6 +639,7 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - yes
      - 104
      - 5.8
+     - clock port
    * - ``crs_delay_buffer``
      - full size (``BEAT_SYMS`` 48, ``LATENCY`` 1012), 10 macros
      - 14,111
@@ -645,6 +650,7 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - no
      - 27
      - 1.0
+     - clock port
    * - ``crs_rx_out``
      - ``BEAT_SYMS`` 4
      - 12,276
@@ -655,10 +661,23 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - yes
      - 99
      - 5.0
+     - clock port
+   * - ``crs_syndrome``
+     - ``BEAT_SYMS`` 4
+     - 23,905
+     - 24,529
+     - +1,065 / +1,431
+     - +52 / +33
+     - 0
+     - yes
+     - 103
+     - 7.6
+     - clock port
 
 The parameters not listed are those of the large build (``GF_M`` 10,
-``N_MAX`` 1023 and the defaults). Both runs that reached the end have no
-failing endpoint in setup, hold, recovery or removal at either corner.
+``N_MAX`` 1023 and the defaults). The three runs that reached the end have no
+failing endpoint in setup, hold, recovery or removal at either corner under
+the constraints that they were laid out with.
 
 The worst setup path of ``crs_rx_front`` runs from ``accept_s2`` to
 ``conf_s3[24]`` at the WC corner. Its worst hold path runs from
@@ -698,20 +717,55 @@ its second iteration, after about an hour, and the route step was restarted
 from the global routing result of the same run. The run time in the table
 leaves out the stopped step.
 
+The worst setup path of ``crs_syndrome`` runs from ``short_cw_s2``
+to ``acc_s3[308]`` at the WC corner (+1,065 ps). Its worst hold paths run from
+``in_valid`` to ``valid_s1`` at WC (+52 ps) and from ``start_s1`` to
+``start_s2`` at BC (+33 ps). Its core is 8,742 µm² at 41 % utilization, and
+clock tree synthesis placed 465 hold buffers. Recovery has at least +1,633 ps
+and removal at least +69 ps, both from ``rst_n``.
+
+.. list-table:: Finished layouts timed again under the current constraints
+   (``make -C syn pnr-recheck-<unit>``)
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Failing endpoints
+   * - ``crs_syndrome``
+     - +903 / +1,315
+     - +13 / −48
+     - 378, hold at BC, every one a registered output
+   * - ``crs_rx_front``, ``crs_rx_out``
+     - not timed again
+     - not timed again
+     - their routed databases are not available
+
+Referenced to one of the unit's flops, an output must change no earlier than
+104 ps after that flop's clock edge. A registered output of ``crs_syndrome``
+reaches its port about 59 ps after the edge at BC (clock to output 47 ps and
+the output buffer 12 ps), so 378 outputs miss by up to 48 ps and need hold
+buffers that the run under the clock port did not place. The input paths move
+the other way. The worst setup path is now an input (``in_sop_idx[1]`` to
+``ctx_s1[5]``, +903 ps at WC), and the input hold buffers placed under the
+clock port are more than needed (data inputs +160 ps and more at BC). The
+reference flop of ``crs_syndrome`` (``acc_s3[0]``) sees the clock 181 to
+194 ps after the port at WC and 109 to 116 ps at BC. ``crs_syndrome``
+therefore passes only under the earlier constraint and must be laid out again
+to pass under the current one.
+
 .. list-table:: Units not laid out
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - ``crs_syndrome`` (``BEAT_SYMS`` 4, 23,905 cells), ``crs_chase_lane``
-       (full size, 16,610 cells), ``crs_chien_forney`` (``BEAT_SYMS`` 4),
-       ``crs_encoder`` (``BEAT_SYMS`` 8), ``crs_lrs_select``
-       (``BEAT_SYMS`` 16, 35,867 cells)
+   * - ``crs_chase_lane`` (full size, 16,610 cells), ``crs_chien_forney``
+       (``BEAT_SYMS`` 4), ``crs_encoder`` (``BEAT_SYMS`` 8),
+       ``crs_lrs_select`` (``BEAT_SYMS`` 16, 35,867 cells)
      - not run for lack of time, because runs go one at a time and a unit of
        12,000 cells took more than 90 minutes on the shared machine (the
-       counts of ``crs_syndrome`` and ``crs_lrs_select`` are from the flow's
-       ``synth`` target at these parameters, that of ``crs_chase_lane`` from
-       ``make synth``)
+       count of ``crs_lrs_select`` is from the flow's ``synth`` target at
+       these parameters, that of ``crs_chase_lane`` from ``make synth``)
    * - ``crs_soft_queue`` (38,694 cells, 2 macros)
      - not run for lack of time. It has no size parameter, because the queue
        depth is a package constant. Its two macros and 5,400 µm² of cells give
