@@ -183,8 +183,26 @@ and 20 % of the period outside the block.
      - all outputs
      - −104 ps (5 %)
 
-The minimum output delay is negative because it is the receiver's hold time
-less the shortest external path, which is taken as 5 % of the period.
+The minimum output delay is negative, so every output must hold its value
+for 104 ps after the clock edge. That is the minimum input delay that the
+receiving unit assumes, so the hold budgets of the two units meet at the port.
+
+Layout runs reference all four delays to the clock pin of one of the unit's
+own flops (``-reference_pin``, the first flop clock pin by name, macros left
+out) instead of the clock port. In the block the flops on the other side of a
+port are leaves of the same balanced clock tree as the unit's own, so a port
+path starts and ends at about the same insertion delay. A unit laid out alone
+builds only its own tree. Against the ideal clock port its inputs would be
+launched early and its outputs required early by the whole insertion delay,
+which makes input hold and output setup pessimistic by that delay and input
+setup and output hold optimistic by it. The reference pin carries the
+propagated latency of the unit's tree at each corner, so both ends of a port
+path see the same latency at WC and at BC, and the skew between the reference
+flop and the other leaves stays in every figure. A virtual clock with a
+source latency would give one latency for both corners, while the insertion
+delay at BC is only about 60 % of that at WC (section Layout results).
+Synthesis keeps the clock port, where the clock is ideal and the two
+references are the same.
 
 ``rst_n`` and ``presetn`` of ``crs_rsfec_top`` are false paths. Both assert
 asynchronously and are released inside the block by ``crs_reset_sync`` on a
@@ -463,7 +481,8 @@ Layout
 ------
 
 Each unit is placed and routed on its own with the flow's stock steps, from
-the same ``syn/config.mk`` and ``syn/crs_rsfec.sdc`` as synthesis. A unit that
+the same ``syn/config.mk`` and ``syn/crs_rsfec.sdc`` as synthesis, with the
+port delays referenced to one of the unit's flops (section Constraints). A unit that
 maps to more than about 30,000 cells at its large-build parameters is laid out
 with fewer symbols a beat. The field, the code limits and the pipeline stay as
 in the large build, so every register stage and every path that does not
@@ -482,6 +501,12 @@ can be run with its own target, for example ``make -C syn pnr-crs_rx_out`` or
 ``make -C syn pnr-crs_chase_lane``. A unit runs in its own flow variant
 (``<unit>_pnr``) from synthesis to the final report and then runs
 ``syn/pnr_sta.tcl``. The log of a unit is ``build/syn/<unit>_pnr.log``.
+
+``make -C syn pnr-recheck-<unit>`` runs ``syn/pnr_sta.tcl`` again on a
+finished layout under the current ``syn/crs_rsfec.sdc``, which replaces every
+constraint of the run, and prints the unit's row from that timing. It changes
+nothing in the layout, so a layout made under earlier constraints can be
+checked against the current ones.
 
 Units run one at a time even under ``-j``, because detailed routing of a unit
 of 15,000 cells peaks near 6 GB.
@@ -554,7 +579,8 @@ extracts after routing, propagates the clock and reports each of the WC and BC
 corners for setup and hold. Recovery and removal are turned on here, because
 the reset nets are buffered by then, and they count with setup and hold. The
 input and output delays are those of the synthesis constraints, a maximum and
-a minimum on every port.
+a minimum on every port, referenced to the unit's own flop as described in
+section Constraints.
 
 A unit passes when all of the following hold:
 
@@ -575,11 +601,13 @@ Layout results
 Every figure below is from ``make -C syn pnr-<unit>`` on the current RTL, one
 unit at a time with 3 threads, and from the table that ``syn/pnr_summary.sh``
 prints. ``crs_rx_front`` was laid out earlier with the same flow, and its RTL
-has not changed since. Slack is from ``syn/pnr_sta.tcl`` on the routed design
-with extracted parasitics. Cells after routing are the standard cells of the
-final design, hold buffers and clock buffers included. Run time is the sum of
-the logged flow steps on a machine shared with other builds (load 12 to 38 on
-8 cores), and peak memory is the largest of any step.
+has not changed since. ``crs_rx_front``, ``crs_rx_out`` and ``crs_syndrome``
+were laid out with the port delays referenced to the clock port, before the
+change described in section Constraints. Slack is from ``syn/pnr_sta.tcl`` on
+the routed design with extracted parasitics. Cells after routing are the
+standard cells of the final design, hold buffers and clock buffers included.
+Run time is the sum of the logged flow steps on a machine shared with other
+builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
 
 .. list-table:: Results of ``make pnr`` (``make -C syn pnr-<unit>``)
    :header-rows: 1
@@ -594,6 +622,7 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - Routed
      - Run time (min)
      - Peak memory (GB)
+     - Ports timed against
    * - ``crs_rx_front``
      - ``BEAT_SYMS`` 16
      - 10,839
@@ -604,6 +633,7 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - yes
      - 104
      - 5.8
+     - clock port
    * - ``crs_delay_buffer``
      - full size (``BEAT_SYMS`` 48, ``LATENCY`` 1012), 10 macros
      - 14,111
@@ -614,6 +644,7 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - no
      - 27
      - 1.0
+     - clock port
    * - ``crs_rx_out``
      - ``BEAT_SYMS`` 4
      - 12,276
@@ -624,10 +655,23 @@ the logged flow steps on a machine shared with other builds (load 12 to 38 on
      - yes
      - 99
      - 5.0
+     - clock port
+   * - ``crs_syndrome``
+     - ``BEAT_SYMS`` 4
+     - 23,905
+     - 24,529
+     - +1,065 / +1,431
+     - +52 / +33
+     - 0
+     - yes
+     - 103
+     - 7.6
+     - clock port
 
 The parameters not listed are those of the large build (``GF_M`` 10,
-``N_MAX`` 1023 and the defaults). Both runs that reached the end have no
-failing endpoint in setup, hold, recovery or removal at either corner.
+``N_MAX`` 1023 and the defaults). The three runs that reached the end have no
+failing endpoint in setup, hold, recovery or removal at either corner under
+the constraints that they were laid out with.
 
 The worst setup path of ``crs_rx_front`` runs from ``accept_s2`` to
 ``conf_s3[24]`` at the WC corner. Its worst hold path runs from
@@ -668,20 +712,56 @@ its second iteration, after about an hour, and the route step was restarted
 from the global routing result of the same run. The run time in the table
 leaves out the stopped step.
 
+The worst setup path of ``crs_syndrome`` runs from ``short_cw_s2``
+to ``acc_s3[308]`` at the WC corner (+1,065 ps). Its worst hold paths run from
+``in_valid`` to ``valid_s1`` at WC (+52 ps) and from ``start_s1`` to
+``start_s2`` at BC (+33 ps). Its core is 8,742 µm² at 41 % utilization, and
+clock tree synthesis placed 465 hold buffers. Recovery has at least +1,633 ps
+and removal at least +69 ps, both from ``rst_n``.
+
+.. list-table:: Finished layouts timed again under the current constraints
+   (``make -C syn pnr-recheck-<unit>``)
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Failing endpoints
+   * - ``crs_syndrome``
+     - +903 / +1,315
+     - +13 / −48
+     - 378, hold at BC, every one a registered output
+   * - ``crs_rx_front``, ``crs_rx_out``
+     - not timed again
+     - not timed again
+     - their routed databases are not available
+
+Referenced to one of the unit's flops, an output must change no earlier than
+104 ps after that flop's clock edge. A registered output of ``crs_syndrome``
+reaches its port about 59 ps after the edge at BC (clock to output 47 ps and
+the output buffer 12 ps), so 378 outputs miss by up to 48 ps and need hold
+buffers that the run under the clock port did not place. The input paths move
+the other way. The worst setup path is now an input (``in_sop_idx[1]`` to
+``ctx_s1[5]``, +903 ps at WC), and the input hold buffers placed under the
+clock port are more than needed (data inputs +160 ps and more at BC). The
+reference flop of ``crs_syndrome`` (``acc_s3[0]``) sees the clock 181 to
+194 ps after the port at WC and 109 to 116 ps at BC. ``crs_syndrome``
+therefore passes only under the earlier constraint and must be laid out again
+to pass under the current one.
+
 .. list-table:: Units not laid out
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - ``crs_syndrome`` (``BEAT_SYMS`` 4, 23,905 cells), ``crs_chase_lane``
-       (full size, 16,610 cells), ``crs_chien_forney`` (``BEAT_SYMS`` 4),
-       ``crs_encoder`` (``BEAT_SYMS`` 8), ``crs_lrs_select``
-       (``BEAT_SYMS`` 16, 35,867 cells)
+   * - ``crs_chase_lane`` (full size, 16,610 cells), ``crs_chien_forney``
+       (``BEAT_SYMS`` 4), ``crs_encoder`` (``BEAT_SYMS`` 8),
+       ``crs_lrs_select`` (``BEAT_SYMS`` 16, 35,867 cells)
      - not run for lack of time, because runs go one at a time and a unit of
        12,000 cells took more than 90 minutes on the shared machine (the
-       counts of ``crs_syndrome`` and ``crs_lrs_select`` are from the flow's
-       ``synth`` step run alone at these parameters, which no make target
-       does, and that of ``crs_chase_lane`` from ``make synth``)
+       count of ``crs_lrs_select`` is from the flow's ``synth`` step run alone
+       at these parameters, which no make target does, and that of
+       ``crs_chase_lane`` from ``make synth``)
    * - ``crs_soft_queue`` (38,694 cells, 2 macros)
      - not run for lack of time. It has no size parameter, because the queue
        depth is a package constant. Its two macros and 5,400 µm² of cells give
