@@ -153,18 +153,21 @@ that was taken, and the test or run that now covers it.
        design and taken by the model.
      - medium
      - A bank write that completes at edge r sees the receive side's current
-       and pending profiles and its header searches as a ``STATUS`` read does,
-       as of the codeword starts and ends of edge r − 2 and earlier, and the
-       committed profile at once.
+       and pending profiles as a ``STATUS`` read does, as of the adoptions of
+       edge r − 2 and earlier, and the committed profile at once. A header
+       search holds its bank from its start strobe until its result is
+       merged, and a write within a few edges of the end of a search can find
+       the bank either way.
      - ``test_top.py::test_small_bank_in_use_strobe``,
        ``test_small_bank_in_use_idle_end`` and
        ``test_small_bank_in_use_search_end`` (``CTRL`` and row writes at each
        edge from e − 1 to e + 3 around a codeword end that adopts a profile
        without the bank, with the next strobe in the same beat, alone and
-       after ``presetn``, and around the start and end of a header search,
-       the last two expected failures) and ``test_model.py``
-       (``test_bank_in_use_edge_at_adoption``,
-       ``test_bank_in_use_edge_of_header_search``)
+       after ``presetn``, and around the start of a header search, and writes
+       before, inside and after the window around the end of a search) and
+       ``test_model.py`` (``test_bank_in_use_edge_at_adoption``,
+       ``test_bank_in_use_edge_of_header_search``,
+       ``test_bank_in_use_around_search_end``)
    * - ``apb_pready`` was counted from the release of ``presetn`` at the port,
        which allowed the first access at the fifth edge after it, while the
        block releases its reset only at the second edge that samples the port

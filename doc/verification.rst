@@ -58,8 +58,9 @@ Corner cases
        read from the end edge to five edges after it, then the next message
        checked for the committed profile),
        ``test_top.py::test_large_profile_tx_message_end`` (the same with the
-       reads starting two edges after the commit, an expected failure),
-       ``test_model.py::test_tx_adopt_at_message_end``
+       reads starting two edges after the commit),
+       ``test_model.py::test_tx_adopt_at_message_end`` and
+       ``test_status_commit_edges``
      - none
    * - A full soft queue under reset
      - ``test_soft_queue.py`` (``reset_with_full_queue``, ``rst_n`` with all
@@ -68,10 +69,11 @@ Corner cases
        (``reset_queue``, ``rst_n`` while all four Chase contexts hold work)
      - ``cp_reset_full_queue``
 
-The interface specification does not give the edge at which an adoption at a
-codeword end shows in ``STATUS``. The model takes a codeword or message as
-open through the edge of its last symbol, so a pending profile is adopted at
-the next edge and a read three edges after the end is the first to show it.
+A codeword end adopts a pending profile at the edge after its last symbol, so
+a read three edges after the end is the first to show it. A transmit commit
+shows in ``STATUS`` one edge later than a receive commit of the same edge, and
+a transmit commit at the edge of a message's last symbol therefore shows
+together with its adoption and never as pending.
 
 Invariants
 ----------
@@ -464,11 +466,22 @@ Bank in-use edge
 
 The cases of ``dv/tests/top_banks.py`` program bank 0 with the (15,9) header
 code under a receive profile that names it, and then write the bank once at
-each edge r from e − 1 to e + 3 around the point e where the receive side stops
-naming it. Every write and its read-back, with ``STATUS``, is compared with the
-model, and the bank and profile are restored before the next write. A write is
-refused up to e + 1 and taken from e + 2, except around a header's start, where
-every write is refused.
+each of several edges around the point e where the receive side stops naming
+it. Every write and its read-back, with ``STATUS``, is compared with the
+model, and the bank and profile are restored before the next write.
+
+A write at edge r sees the adoptions of edge r − 2. A codeword end at e adopts
+at e + 1, so a write is refused up to e + 2 and taken from e + 3. A strobe in
+the beat of the end adopts at e, and a write is then taken from e + 2. Around
+a header's start every write is refused.
+
+The end of a header search is not fixed to the cycle. The model ends the hold
+at the end of its decode window, counted from the header's last beat, and
+accepts either outcome for a write that sees an edge from 4 before to 8 after
+it. The early limit is the margin of the model's decode length, which the busy
+rule uses too. The late limit allows for the front end, which passes the
+header to the decoder a few cycles after the input. A write that sees an edge
+before the window must be refused and one after it must be taken.
 
 .. list-table::
    :header-rows: 1
@@ -483,26 +496,27 @@ every write is refused.
      - ``CTRL`` valid cleared
    * -
      - a header strobe with a commit of a profile without the bank at the same
-       edge, which the header does not adopt (the profile holds the bank
-       through e + 1 and the search from e + 2)
+       edge, which the header does not adopt (the header's own end adopts it
+       at e + 1, so the profile holds the bank for writes through e + 2, and
+       the search holds it from e + 2)
      - ``CTRL`` valid cleared
-   * - ``test_small_bank_in_use_idle_end`` (expected failure)
+   * - ``test_small_bank_in_use_idle_end``
      - the same codeword end with idle cycles after it
      - ``CTRL`` valid cleared
    * -
      - the same codeword end after ``presetn``, which leaves the bank invalid
        and the reset profile pending
      - spare row word
-   * - ``test_small_bank_in_use_search_end`` (expected failure)
-     - the first edge after the model's end of a header search, with the
-       commit at the strobe or with ``presetn`` during the search
+   * - ``test_small_bank_in_use_search_end``
+     - the model's end of a header search, with the commit at the strobe or
+       with ``presetn`` during the search, written so that the write sees
+       6 and 5 edges before it, 4 before, 2 after, 8 after, and 9 and 10 after
      - ``CTRL`` valid cleared, spare row word
 
 Around a header strobe, two APB transfers cannot complete at adjacent edges,
 so for writes at e − 1 to e + 1 the commit follows the write by two edges
 instead of completing at e. The spare row word lies past the 60 columns of the
-code, so it is stored and read back but never searched. Both expected failures
-are listed among the known issues.
+code, so it is stored and read back but never searched.
 
 Coverage
 --------

@@ -12,9 +12,10 @@ from crs_model import (Build, LATENCY, Profile, RegModel, RsCode, RxModel, RxOut
                        unpack_rx_tuser, unpack_tx_tuser)
 from crs_model import channel, pcs
 from crs_model import regs as regmap
-from crs_model.header_bench import TARGET
+from crs_model.header import RECEIVED, decode
+from crs_model.header_bench import TARGET, header_words
 from crs_model.header_codes import header_code
-from crs_model.rx_header import CTRL, IN_USE_TAIL, bank_writes, pack_header
+from crs_model.rx_header import CTRL, IN_USE_EARLY, IN_USE_TAIL, bank_writes, pack_header
 
 BUILDS = {"large": Build.large(), "small": Build.small()}
 
@@ -652,18 +653,39 @@ def test_tx_status_sampling_edge():
     for beat in range(14):
         tx.beat(100 + beat, rng.integers(0, build.order, w).tolist())
     assert [m["start_edge"] for m in tx.messages()] == [100, 111]
-    status = {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in (105, 106, 112, 113)}
-    assert status == {105: 4 << 8, 106: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}
+    # the transmit commit shows from edge 107, the start's adoption from 113
+    edges = (105, 106, 107, 112, 113)
+    status = {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in edges}
+    assert status == {105: 4 << 8, 106: 4 << 8, 107: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}
+
+
+def test_status_commit_edges():
+    """A read at edge r shows receive commits of r - 2 and transmit commits of r - 3, adopted at
+    once with nothing open."""
+    build = BUILDS["small"]
+    first = Profile(200, 180, 10, tag=4)
+    second = Profile(255, 225, 15, tag=5)
+    reg = RegModel(build)
+    rx, tx = RxModel(build, first), TxModel(build, first)
+    reg.attach("rx", rx)
+    reg.attach("tx", tx)
+    rx.commit(20, second)
+    tx.commit(20, second)
+    status = [reg.read(regmap.STATUS, edge=edge)[0] for edge in (21, 22, 23)]
+    assert status == [4 << 8 | 4, 4 << 8 | 5, 5 << 8 | 5]
+    assert reg.status("tx", 22) == (first, None) and reg.status("tx", 23) == (second, None)
+    assert tx.current_profile == second
 
 
 @pytest.mark.parametrize("commit_edge, status", [
     (104, {110: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}),
-    (109, {110: 4 << 8, 111: 4 << 8 | 1 << 17, 112: 4 << 8 | 1 << 17, 113: 5 << 8}),
-    (110, {111: 4 << 8, 112: 4 << 8 | 1 << 17, 113: 5 << 8}),
+    (109, {111: 4 << 8, 112: 4 << 8 | 1 << 17, 113: 5 << 8}),
+    (110, {111: 4 << 8, 112: 4 << 8, 113: 5 << 8}),
 ])
 def test_tx_adopt_at_message_end(commit_edge, status):
     """A message that ends on a beat boundary with no input after it adopts the pending profile at
-    the edge after its last beat, and the next message carries it."""
+    the edge after its last beat, and the next message carries it. A commit at the edge of the
+    last beat shows in STATUS together with its adoption, so never as pending."""
     build = BUILDS["small"]
     w = build.w
     rng = np.random.default_rng(33)
@@ -680,7 +702,8 @@ def test_tx_adopt_at_message_end(commit_edge, status):
     assert {edge: reg.read(regmap.STATUS, edge=edge)[0] for edge in status} == status
     tx.finish(120)
     assert tx.current_profile == second and tx.pending is None
-    assert tx.status(110) == (first, second) and tx.status(111) == (second, None)
+    assert tx.status(110) == (first, second if commit_edge < 110 else None)
+    assert tx.status(111) == (second, None)
 
     tx.beat(130, rng.integers(0, build.order, w).tolist())
     assert [(m["start_edge"], m["end_edge"], m["tag"]) for m in tx.messages()] == [(100, 110, 4), (130, None, 5)]
@@ -902,8 +925,9 @@ def in_use_from(reg, first, last):
 
 @pytest.mark.parametrize("follow", ["idle", "strobe"])
 def test_bank_in_use_edge_at_adoption(follow):
-    """A write at edge r sees the current and pending profiles of edge r - 2, so a codeword end at e
-    that adopts a profile not naming the bank frees it for writes from e + 2."""
+    """A write at edge r sees the adoptions of edge r - 2. A codeword end at e adopts at e + 1,
+    which frees the bank for writes from e + 3, and a strobe in the beat of e adopts at e, which
+    frees it from e + 2."""
     build = BUILDS["small"]
     rng = np.random.default_rng(33)
     named = Profile(200, 190, 5, hbank=1, tag=1)
@@ -923,49 +947,104 @@ def test_bank_in_use_edge_at_adoption(follow):
     assert reg.committed("rx") == other
 
     # STATUS and the bank agree on the edge
-    status = [reg.read(regmap.STATUS, edge=edge)[0] & 0x100FF for edge in (end + 1, end + 2)]
-    assert status == [1 << 16 | 1, 2]
-    assert in_use_from(reg, end - 1, end + 3) == [True, True, True, False, False]
+    free = end + (3 if follow == "idle" else 2)
+    status = [reg.read(regmap.STATUS, edge=edge)[0] & 0x100FF for edge in range(end + 1, end + 4)]
+    assert status == [1 << 16 | 1 if edge < free else 2 for edge in range(end + 1, end + 4)]
+    assert in_use_from(reg, end - 1, end + 3) == [edge < free for edge in range(end - 1, end + 4)]
 
-    # CTRL refused at e + 1 and taken at e + 2
-    assert reg.write(BANK0 + CTRL, 0, edge=end + 1) is True
+    # CTRL refused at the edge before and taken at the first free edge
+    assert reg.write(BANK0 + CTRL, 0, edge=free - 1) is True
     assert reg.read(BANK0 + CTRL) == (1, False)
-    assert reg.write(BANK0 + CTRL, 0, edge=end + 2) is False
+    assert reg.write(BANK0 + CTRL, 0, edge=free) is False
     assert reg.read(BANK0 + CTRL) == (0, False)
     assert not reg.read(regmap.STATUS)[0] >> regmap.STATUS_BANK_VALID & 1
 
 
+def header_at(reg, rx, levels, start):
+    """A one-beat (15,9) header at edge `start` with idle cycles after it."""
+    symbols, flat = pack_header(levels, rx.build.m)
+    stream = pcs.PcsStream(rx.build, np.random.default_rng(35))
+    stream.add(symbols, levels=flat, kind=1, start_idx=0)
+    pcs.feed(rx, stream.cycles(), first_edge=start, finish_idles=40)
+    record = rx.headers.records()[-1]
+    assert record["start_edge"] == record["end_edge"] == start and record["tag"] == 1
+    return record
+
+
 def test_bank_in_use_edge_of_header_search():
-    """A header strobe at edge s marks its bank for writes from s + 2, the edge at which a commit
-    of s stops the profile naming it, and the bank stays marked until two edges after the search."""
+    """A header strobe at edge s holds its bank for writes from s + 2, and the profile that named
+    the bank covers writes through s + 2, which leaves no gap. A header whose word is a codeword
+    is held through its own end edge, and the bank can be found either way from the next edge."""
     build = BUILDS["small"]
     code = header_code(15, 9)
     named = Profile(200, 190, 5, hbank=1, tag=1)
     other = replace(named, hbank=0, tag=2)
     reg, rx = bank_bench(build, named)
 
-    # a clean header at edge 20 and a commit at the same edge, which the header does not adopt
+    # a commit at the strobe's edge, which the header does not adopt, adopted at the header's end
     bits = code.encode(np.random.default_rng(34).integers(0, 2, code.m * code.k))
-    symbols, flat = pack_header([7 if bit else 0 for bit in bits], build.m)
-    stream = pcs.PcsStream(build, np.random.default_rng(35))
-    stream.add(symbols, levels=flat, kind=1, start_idx=0)
     start = 20
     commit_rx(reg, rx, other, start)
-    pcs.feed(rx, stream.cycles(), first_edge=start, finish_idles=40)
-    record = rx.headers.records()[-1]
-    assert record["start_edge"] == start and record["tag"] == 1 and record["outcome"] == "received"
-    assert rx.status(start) == (other, None)
+    record = header_at(reg, rx, [7 if bit else 0 for bit in bits], start)
+    assert record["outcome"] == "received"
+    assert rx.status(start) == (named, other) and rx.status(start + 1) == (other, None)
 
-    # the profile covers r <= s + 1, the header r >= s + 2, with no gap between them
     last = record["busy_until"] + IN_USE_TAIL
-    assert not rx.headers.in_use(0, start - 1) and rx.headers.in_use(0, start)
-    assert in_use_from(reg, start - 1, last + 2) == [True] * (last - start + 4)
-    assert in_use_from(reg, last + 3, last + 4) == [False, False]
-    assert reg.write(BANK0 + CTRL, 0, edge=last + 2) is True
-    assert reg.write(BANK0 + 0x5EC, 0xA5, edge=last + 2) is True
+    assert rx.headers.in_use(0, start - 1) is False and rx.headers.in_use(0, start) is True
+    assert in_use_from(reg, start - 1, start + 2) == [True] * 4
+    assert all(reg.bank_in_use(0, edge) is None for edge in range(start + 3, last + 3))
+    assert reg.bank_in_use(0, last + 3) is False
+    assert reg.write(BANK0 + 0x5EC, 0xA5, edge=last + 3) is True
     assert reg.write(BANK0 + CTRL, 0, edge=last + 3) is False
     assert reg.write(BANK0 + 0x5EC, 0xA5, edge=last + 4) is False
     assert reg.read(BANK0 + 0x5EC) == (0xA5, False)
+
+
+def test_bank_in_use_around_search_end():
+    """Writes that see an edge from IN_USE_EARLY before the model's end of a search to IN_USE_TAIL
+    after it take the design's outcome, and the model stays strict outside."""
+    build = BUILDS["small"]
+    code = header_code(15, 9)
+    named = Profile(200, 190, 5, hbank=1, tag=1)
+    other = replace(named, hbank=0, tag=2)
+    reg, rx = bank_bench(build, named)
+    _, levels = header_words(code, words=64, ebno_db=3.5, seed=36)
+    searched = [row for row in levels if decode(code, row, TARGET).flag != RECEIVED]
+
+    start = 20
+    commit_rx(reg, rx, other, start)
+    record = header_at(reg, rx, searched[0], start)
+    end = record["busy_until"]
+    assert record["outcome"] != "received" and end - start > 100
+
+    # views are the edges r - 2 that a write at r sees
+    views = range(end - IN_USE_EARLY - 3, end + IN_USE_TAIL + 4)
+    held = {view: reg.bank_in_use(0, view + 2) for view in views}
+    assert [view for view in views if held[view] is None] == list(range(end - IN_USE_EARLY, end + IN_USE_TAIL + 1))
+    assert all(held[view] is True for view in views if view < end - IN_USE_EARLY)
+    assert all(held[view] is False for view in views if view > end + IN_USE_TAIL)
+
+    # strict before the window, the design's outcome inside it, refused without one
+    assert reg.write(BANK0 + CTRL, 0, edge=end - IN_USE_EARLY + 1, seen=False) is True
+    assert reg.write(BANK0 + CTRL, 0, edge=end + 2) is True
+    assert reg.write(BANK0 + CTRL, 0, edge=end + 3, seen=True) is True
+    assert reg.read(BANK0 + CTRL) == (1, False)
+    assert reg.write(BANK0 + CTRL, 0, edge=end + 4, seen=False) is False
+    assert reg.read(BANK0 + CTRL) == (0, False)
+    assert [(edge, refused) for edge, _, _, refused in reg.either_way] == [(end + 2, True), (end + 3, True),
+                                                                          (end + 4, False)]
+
+    # strict after it, whatever the design answers
+    assert reg.write(BANK0 + 0x5EC, 0x5A, edge=end + IN_USE_TAIL + 3, seen=True) is False
+    assert reg.read(BANK0 + 0x5EC) == (0x5A, False)
+
+    # rst_n inside the search ends the hold at its own edge
+    reg, rx = bank_bench(build, named)
+    commit_rx(reg, rx, other, start)
+    end = header_at(reg, rx, searched[1], start)["busy_until"]
+    rx.reset(start + 60)
+    assert reg.bank_in_use(0, start + 62) is True and reg.bank_in_use(0, start + 63) is False
+    assert end - IN_USE_EARLY > start + 60
 
 
 @pytest.mark.parametrize("name", ["large", "small"])

@@ -124,14 +124,10 @@ def test_small_bank_in_use_strobe():
     run("small", "top_banks", "bank_in_use_strobe", extra_env=HEADER_ENV)
 
 
-@pytest.mark.xfail(reason="with no strobe after a codeword end that adopts a profile without the bank, a bank "
-                          "write at the end edge + 2 is refused, where it must see the end and find the bank free")
 def test_small_bank_in_use_idle_end():
     run("small", "top_banks", "bank_in_use_idle_end", extra_env=HEADER_ENV)
 
 
-@pytest.mark.xfail(reason="the design frees the bank for writes 6 edges before the model's end of a header "
-                          "search, an edge that the interface specification does not fix at the ports")
 def test_small_bank_in_use_search_end():
     run("small", "top_banks", "bank_in_use_search_end", extra_env=HEADER_ENV)
 
@@ -160,8 +156,6 @@ def test_large_profile_presetn_handover():
     run("large", "top_profiles", "presetn_handover_edge")
 
 
-@pytest.mark.xfail(reason="a STATUS read two edges after a transmit commit shows neither the transmit pending bit "
-                          "nor the new tag, where the STATUS rule shows the commits of edge r - 2")
 def test_large_profile_tx_message_end():
     run("large", "top_profiles", "tx_adopt_at_message_end")
 

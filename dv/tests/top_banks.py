@@ -6,7 +6,7 @@ from crs_model.header import RECEIVED, decode
 from crs_model.header_bench import TARGET
 from crs_model.header_codes import header_code
 from crs_model.regs import HBANK_BASE
-from crs_model.rx_header import ABANDON, CTRL, IN_USE_TAIL, BankDescriptor, pack_header
+from crs_model.rx_header import ABANDON, CTRL, IN_USE_EARLY, IN_USE_TAIL, BankDescriptor, pack_header
 
 from tb import apb as regs
 from tb.plan import LEAD, Plan
@@ -15,6 +15,11 @@ from top_header import HeaderScoreboard, noisy_words, payload_profile, program_b
 
 BASE = HBANK_BASE[0]
 OFFSETS = range(-1, 4)
+
+# edges seen by a write, from the model's end of a search: two before the window, three inside
+# it and two after it
+END_OFFSETS = (-IN_USE_EARLY - 2, -IN_USE_EARLY - 1, -IN_USE_EARLY, 2, IN_USE_TAIL, IN_USE_TAIL + 1,
+               IN_USE_TAIL + 2)
 
 # row 23, word 11 lies past the 60 columns of the (15,9) code, so it is stored but never searched
 SPARE_ROW = 23 * 0x40 + 11 * 4
@@ -83,10 +88,11 @@ class Trials:
             assert record.edge == edge, f"write to 0x{address:04x} planned at edge {edge} done at {record.edge}"
         return records
 
-    async def probe(self, scenario, offset, edge, row, commit=None):
+    async def probe(self, scenario, offset, edge, row, refused, commit=None):
         """A CTRL write clearing valid, or with row a write to the spare row word, completing at
         `edge`, then read back with STATUS so that the effect is compared with the model too. The
-        commit of the shadow to the receive side, when given, completes at its own edge."""
+        write must be refused, taken, or with `refused` None either. The commit of the shadow to
+        the receive side, when given, completes at its own edge."""
         if row:
             self.row_value += 1
             address, data = BASE + SPARE_ROW, self.row_value
@@ -101,7 +107,7 @@ class Trials:
             assert not next(r for r in records if r.addr == regs.COMMIT).slverr, "commit refused"
         await self.registers.read(address)
         await self.registers.read(regs.STATUS)
-        self.results.append((scenario, offset, bool(record.slverr)))
+        self.results.append((scenario, offset, bool(record.slverr), refused))
 
     async def restore(self):
         """Bank 0 valid again, the named profile current on the receive side and the other one in the
@@ -131,7 +137,10 @@ class Trials:
             await self.presetn(plan.start + LEAD + 1)
         name = "end, presetn" if presetn else f"end, {follow}"
         commit = None if presetn else plan.start + LEAD + 2
-        await self.probe(name, offset, plan.start + end + offset, row=presetn, commit=commit)
+
+        # an end adopts at e + 1 and a strobe in its beat at e, seen by writes two edges later
+        refused = offset <= (1 if follow == "strobe" else 2)
+        await self.probe(name, offset, plan.start + end + offset, row=presetn, refused=refused, commit=commit)
         await task
         await self.bench.rx_drain()
         await self.restore()
@@ -155,7 +164,9 @@ class Trials:
         """A header at edge s on bank 0 with a commit of a profile without the bank at s, which the
         header does not adopt, probed around s or around the end of its search. Around s an access
         completing at s - 1 to s + 1 leaves no room for the commit at s, which then follows the
-        probe by two edges. With presetn instead of the commit, the bank is invalid at the end."""
+        probe by two edges. Around the end the offset is that of the edge the write sees, from
+        the model's end of the search. With presetn instead of the commit, the bank is invalid at
+        the end."""
         levels, busy = self.words[number % len(self.words)]
         symbols, flat = pack_header(levels, self.build.m)
         m = self.build.m
@@ -173,14 +184,17 @@ class Trials:
         if presetn:
             await self.presetn(start + 4)
 
-        # the model keeps the bank marked through edge s + busy + IN_USE_TAIL, and a write sees the
-        # mark two edges later
-        after = start + busy + IN_USE_TAIL + 1
-        edge = start + offset if where == "start" else after + offset
+        # a write at r sees the hold of edge r - 2
+        end = start + busy
+        if where == "start":
+            edge, refused = start + offset, True
+        else:
+            edge = end + offset + 2
+            refused = True if offset < -IN_USE_EARLY else False if offset > IN_USE_TAIL else None
         name = f"header {where}" + (", presetn" if presetn else "")
-        await self.probe(name, offset, edge, row=presetn, commit=commit)
+        await self.probe(name, offset, edge, row=presetn, refused=refused, commit=commit)
         await task
-        await self.bench.edge_at(after + 8)
+        await self.bench.edge_at(end + IN_USE_TAIL + 11)
         await self.restore()
 
 
@@ -194,19 +208,19 @@ async def start(dut, seed):
 
 
 async def finish(bench, registers, coder, trials):
-    """Every write and read-back against the model, then the outcome at each edge: refused up to
-    e + 1 and taken from e + 2, and refused at every edge around a header's start."""
+    """Every write and read-back against the model, then the outcome at each offset against the
+    rule of its trial."""
     await settle_and_read(bench, registers)
     board = HeaderScoreboard(bench, check_tx=False, galois_code=coder.galois)
     table = {}
-    for name, offset, slverr in trials.results:
+    for name, offset, slverr, _ in trials.results:
         table.setdefault(name, []).append(f"{offset:+d}:{'refused' if slverr else 'taken'}")
     for name, outcomes in table.items():
-        bench.log.info(f"bank writes at e - 1 to e + 3, {name}: {' '.join(outcomes)}")
+        bench.log.info(f"bank writes by offset, {name}: {' '.join(outcomes)}")
     board.check()
-    for name, offset, slverr in trials.results:
-        expected = name == "header start" or offset <= 1
-        assert slverr == expected, f"{name}, write at e{offset:+d}: pslverr {int(slverr)}, expected {int(expected)}"
+    for name, offset, slverr, refused in trials.results:
+        assert refused is None or slverr == refused, \
+            f"{name}, write at offset {offset:+d}: pslverr {int(slverr)}, expected {int(refused)}"
 
 
 @cocotb.test()
@@ -235,10 +249,11 @@ async def bank_in_use_idle_end(dut):
 
 @cocotb.test()
 async def bank_in_use_search_end(dut):
-    """Bank writes around the model's end of a header search, the profile without the bank
-    committed at the header's strobe or, after presetn, the reset profile."""
+    """Bank writes before, inside and after the window around the model's end of a header
+    search, the profile without the bank committed at the header's strobe or, after presetn, the
+    reset profile."""
     bench, registers, coder, trials = await start(dut, seed_for(1503))
-    for number, offset in enumerate(OFFSETS):
+    for number, offset in enumerate(END_OFFSETS):
         await trials.header(offset, 2 * number, "end")
         await trials.header(offset, 2 * number + 1, "end", presetn=True)
     await finish(bench, registers, coder, trials)

@@ -914,7 +914,7 @@ async def message_end_cases(dut, seed, timings):
     check_tx_words(board, lane)
 
     # a message is open through the edge of its last symbol, so the pending profile is adopted at
-    # the next edge
+    # the next edge. A read at r shows that adoption from r - 2 and the transmit commit from r - 3.
     messages = board.tx.messages()
     for case in cases:
         first, second, end, commit_edge = case["first"], case["second"], case["end"], case["commit_edge"]
@@ -924,10 +924,9 @@ async def message_end_cases(dut, seed, timings):
         assert following["profile"] == second, \
             f"message after the end at edge {end} has tag {following['tag']}, expected {second.tag}"
         for read in case["reads"]:
-            seen = read.edge - 2
-            if seen < commit_edge:
+            if read.edge - 3 < commit_edge:
                 expected = first.tag << 8
-            elif seen <= end:
+            elif read.edge - 2 <= end:
                 expected = first.tag << 8 | 1 << 17
             else:
                 expected = second.tag << 8

@@ -90,7 +90,7 @@ class RxModel:
         return self._pending
 
     def status(self, edge):
-        """Current and pending profile after the commits, starts and ends of `edge` and earlier."""
+        """Current and pending profile after the commits and adoptions of `edge` and earlier."""
         self.finish(edge)
         for at, current, pending in reversed(self._trail):
             if at is None or at <= edge:

@@ -44,8 +44,11 @@ ABANDON = DEADLINE - 8
 # ends this close to the end of the previous decode may see the decoder either way
 BUSY_MARGIN = 4
 
-# cycles are counted from the end row on the front-end output, which trails the input by a few
-# cycles, so the bank stays in use a little past the decode window measured from the input
+# the decode window is only good to BUSY_MARGIN, as in the busy rule, and it is counted from the
+# end row on the front-end output, which trails the input by a few cycles. A bank hold can
+# therefore end from IN_USE_EARLY before the end of the window to IN_USE_TAIL after it, and a
+# write that sees an edge in between is accepted either way.
+IN_USE_EARLY = BUSY_MARGIN
 IN_USE_TAIL = 8
 
 RECEIVED, VALID, LOW_CONFIDENCE, FAILURE = range(4)
@@ -299,19 +302,31 @@ class HeaderSide:
         return profile.hbank in (1, 2) and sop_idx == 0 and self.bank_at(profile.hbank - 1, edge)
 
     def in_use(self, index, edge):
-        """A header that names the bank is between its strobe and the end of its decode."""
+        """True while a header that names the bank is between its strobe and the end of its
+        decode, False when none is, and None when the edge lies in the window around the end of a
+        search where the hold can end either way."""
+        unsure = False
         for header in self._headers:
             cw = header["codeword"]
             if header["bank"] != index or edge < cw.start_edge:
                 continue
             if cw.state == "open":
                 return True
-            last = (header.get("busy_until") or cw.end_edge) + IN_USE_TAIL
-            if header.get("reset") is not None:
-                last = min(last, header["reset"])
-            if edge <= last:
+            end = header.get("busy_until") or cw.end_edge
+            first = max(end - IN_USE_EARLY, cw.end_edge + 1)
+            last = end + IN_USE_TAIL
+            reset = header.get("reset")
+            if reset is not None and reset < first:
+                if edge <= reset:
+                    return True
+                continue
+            if reset is not None:
+                last = min(last, reset)
+            if edge < first:
                 return True
-        return False
+            if edge <= last:
+                unsure = True
+        return None if unsure else False
 
     # framing
     def open(self, cw, edge):

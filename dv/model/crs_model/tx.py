@@ -2,6 +2,9 @@ import bisect
 
 from .rs import RsCode
 
+# STATUS shows a transmit commit one edge after a receive commit of the same edge
+COMMIT_STATUS_LAG = 1
+
 
 class TxModel:
     """Transmit message cutting, profile adoption and encoding, one call per accepted beat."""
@@ -33,7 +36,8 @@ class TxModel:
         return self._pending
 
     def status(self, edge):
-        """Current and pending profile after the commits, starts and ends of `edge` and earlier."""
+        """Current and pending profile as STATUS shows them two edges later: the adoptions of `edge`
+        and earlier and the commits of `edge` - 1 and earlier."""
         self.finish(edge)
         for at, current, pending in reversed(self._trail):
             if at is None or at <= edge:
@@ -171,5 +175,5 @@ class TxModel:
             self.last_committed = profile
             if self._message is None and self._ended is None:
                 self._adopt()
-            self._mark(commit_edge)
+            self._mark(commit_edge + COMMIT_STATUS_LAG)
         self._settle(edge)

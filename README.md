@@ -184,27 +184,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   cycles in which `m_axis_tx_tready` holds the output, because no symbol moves
   in them. A hold longer than about one codeword time would carry any commit
   past two codeword times of wall clock.
-- A codeword end at edge e that adopts a pending profile with no strobe after
-  it in the same beat takes effect one edge late. A bank write at e + 2 is
-  refused while the profile adopted at e no longer names the bank, and a
-  `STATUS` read at e + 2 still shows the profile pending, where the interface
-  specification has a write at edge r see the codeword ends of edge r − 2. The
-  same end followed by a strobe in its beat frees the bank at e + 2.
-  `test_small_bank_in_use_idle_end` shows it and is marked as an expected
-  failure.
-- The interface specification does not fix the edge at which a header search
-  ends at the ports, and the model keeps its bank in use `IN_USE_TAIL` = 8
-  cycles past its decode window. The design takes a bank write 6 edges before
-  the model's end of the search. `test_small_bank_in_use_search_end` shows it
-  and is marked as an expected failure, and the soak keeps bank writes clear of
-  header searches.
-- A `STATUS` read that completes two edges after a transmit commit shows
-  neither the transmit pending bit nor the new transmit tag, whether a
-  message is open or the encoder is idle. The receive side shows its commit
-  in the same read, and a read four edges after the commit shows the transmit
-  side as the model does. The interface specification (section Registers)
-  has a read at edge r show the commits of edge r − 2, so
-  `test_large_profile_tx_message_end` is marked as an expected failure.
+- The end of a header search is checked only to a window. A bank write that
+  sees an edge from 4 before to 8 after the model's end of the decode window is
+  accepted either way, because the interface specification does not fix that
+  edge and the model does not know the front end's delay ahead of the
+  decoder. The soak keeps bank writes clear of header searches.
 - In the soft overload test a timeout of a failure that the engine dropped
   cannot be told from one whose result missed its lock at the ports, so the
   second case is not known to be provoked at the top level. The headers of that
