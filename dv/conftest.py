@@ -15,4 +15,9 @@ def pytest_collection_modifyitems(items):
     items.sort(key=rank)
     builds = [item for item in items if rank(item) == 0]
     rest = items[len(builds):]
-    items[:] = [item for build in builds for item in (build, rest.pop(0))] + rest
+    paired = []
+    for build in builds:
+        paired.append(build)
+        if rest:
+            paired.append(rest.pop(0))
+    items[:] = paired + rest
