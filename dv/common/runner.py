@@ -16,6 +16,9 @@ BUILD = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build" / "sim"))
 COVERAGE = os.environ.get("CRS_COVERAGE", "1") != "0"
 COVERAGE_DATA = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build")) / "coverage" / "data"
 
+# the seed of Verilator's random initial state, which leaves the stimulus seeds alone
+SIM_SEED = os.environ.get("CRS_SIM_SEED")
+
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
 
@@ -86,9 +89,12 @@ def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, t
     runner, build_dir = build(toplevel, sources, build_name, parameters, build_args)
 
     # each run has its own folder, so runs of one build can go in parallel
+    sim_seed = int(SIM_SEED) if SIM_SEED else seed
     name = re.sub(r"[^\w.-]+", "_", f"{test_module}-{testcase or 'all'}-{seed}")
+    if sim_seed != seed:
+        name += f"-sim{sim_seed}"
     run_dir = build_dir / "runs" / name
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{sim_seed}"]
     if COVERAGE:
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         try:

@@ -76,6 +76,10 @@ of the last `make test`. Exclusions from the line and branch figures are listed
 with a reason in `dv/coverage_report/exclusions.tsv`, and units allowed without
 figures in `dv/coverage_report/misses.tsv`.
 
+Every bench starts from Verilator's random initial state with seed 1, and
+`CRS_SIM_SEED` sets another seed for that state without changing the stimulus
+(for example `CRS_SIM_SEED=12 make test`).
+
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/verilator.vlt` |
