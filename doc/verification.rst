@@ -14,6 +14,17 @@ cocotb case in parentheses where a node runs several. Unit benches are named
 by their file in ``dv/units``, and every build of a unit bench runs under
 ``make test``.
 
+Every bench starts from Verilator's random initial values, with seed 1 unless
+``CRS_SIM_SEED`` gives another. Each testbench drives its resets high and then
+low before the clock starts, because a reset pin whose random value is already
+low gives no falling edge, and the flops behind it would keep their random
+state until the first clock edge. The first evaluation in Verilator can still
+show a clock edge at time zero, before the testbench drives any pin, because an
+input port and its copy inside the design start with separate random values.
+Every checker therefore holds its assertions and cover points until it has
+sampled its reset low at a clock edge after time zero. From then on the checks
+are unchanged, in later resets as well.
+
 Corner cases
 ------------
 

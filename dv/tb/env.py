@@ -88,8 +88,8 @@ class Bench:
     # start-up
     async def start(self, max_cycles):
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.presetn.value = 0
+        dut.rst_n.value = 1
+        dut.presetn.value = 1
         dut.s_axis_rx_tvalid.value = 0
         dut.s_axis_rx_tdata.value = 0
         dut.s_axis_rx_tuser.value = 0
@@ -103,6 +103,12 @@ class Bench:
         dut.apb_pwdata.value = 0
         dut.apb_pstrb.value = 0
         dut.apb_pprot.value = 0
+
+        # Both resets fall before the first clock edge. The pins start with random values, and
+        # one that starts low has no falling edge to reset the flops behind it.
+        await Timer(1, unit="ps")
+        dut.rst_n.value = 0
+        dut.presetn.value = 0
 
         # the clock restarts with every test, so edges count from its first rising edge; it
         # starts low to avoid an edge at time zero on the random initial state

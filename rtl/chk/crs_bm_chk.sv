@@ -21,6 +21,16 @@ module crs_bm_chk
     input logic [T_W-1:0]           out_len_q
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned GapW = $clog2(ITER_PER_STAGE + 1);
 
   // cycles since the last input, saturating
@@ -54,23 +64,25 @@ module crs_bm_chk
 
   // inputs
   a_t_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid |-> (in_t >= T_W'(1)) && (in_t <= T_W'(PAR / 2)));
 
   a_input_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid |-> gap >= GapW'(ITER_PER_STAGE - 1));
 
   // results
   a_result_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q == valid_line[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      out_valid_q == valid_line[LATENCY-1]);
 
   a_len_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid_q |-> {1'b0, out_len_q} <= {t_line[LATENCY-1], 1'b0});
 
   a_lambda_scale :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q |-> out_lambda_q[0] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      out_valid_q |-> out_lambda_q[0] != '0);
 
 endmodule
 

@@ -70,27 +70,37 @@ module crs_chase_chk
     input logic [CandW-1:0]            best_q
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned Ctxs = 4;
   localparam int unsigned FifoDepth = 16;
 
   // waiting results
   syn_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       syn_fifo_push && !fifo_pop |-> int'(syn_count_q) < FifoDepth)
   else $error("syndrome queue overflow");
 
   lrs_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lrs_fifo_push && !fifo_pop |-> int'(lrs_count_q) < FifoDepth)
   else $error("least-reliable list queue overflow");
 
   fifo_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fifo_pop |-> (syn_count_q != '0) && (lrs_count_q != '0))
   else $error("hard result without syndromes or list");
 
   head_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       hard_valid_s1 |-> (syn_head_entry == hard_entry_s1) && (lrs_head_entry == hard_entry_s1))
   else
     $error(
@@ -106,18 +116,19 @@ module crs_chase_chk
   assign busy = alloc_cnt_q - done_cnt_q;
 
   context_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(busy) <= Ctxs);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(busy) <= Ctxs);
 
   stage_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (3'(lane_cnt_q - done_cnt_q) <= 3'(pre_cnt_q - done_cnt_q)) &&
       (3'(pre_cnt_q - done_cnt_q) <= busy));
 
   alloc_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(alloc && drop));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(alloc && drop));
 
   claim_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) chase_queue_claim_valid_q |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      chase_queue_claim_valid_q |-> $past(
       alloc || drop
   ));
 
@@ -145,54 +156,59 @@ module crs_chase_chk
   end
 
   merge_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chase_queue_merge_valid_q |-> claimed_q[chase_queue_merge_entry_q])
   else $error("merge for entry %0d, which holds no claim", chase_queue_merge_entry_q);
 
   merge_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) chase_queue_merge_valid_q |-> !merge_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      chase_queue_merge_valid_q |-> !merge_open_q);
 
   answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (queue_chase_merge_ack_q || queue_chase_merge_drop_q) |-> merge_open_q);
 
   one_merge_per_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       win_done |-> merge_open_q && (queue_chase_merge_ack_q || queue_chase_merge_drop_q));
 
   // read port and row reader
   return_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       delay_chase_rd_valid_q |=> !delay_chase_rd_valid_q);
 
   reader_idle_start :
-  assert property (@(posedge clk) disable iff (!rst_n) reader_start |-> !reader_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reader_start |-> !reader_busy);
 
   start_row_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> row_start_sop)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) row_start |-> row_start_sop)
   else $error("start row of a codeword carries no start mark");
 
   // solver lanes run in lockstep and every result has a reserved slot
   lockstep_solvers :
-  assert property (@(posedge clk) disable iff (!rst_n) (bm_valid == '0) || (bm_valid == '1));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (bm_valid == '0) || (bm_valid == '1));
 
   lockstep_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_valid == '0) || (lane_valid == '1));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (lane_valid == '0) || (lane_valid == '1));
 
   slot_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reserved_q <= 2);
 
   result_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       bm_done |-> (2'(filled_q[0]) + 2'(filled_q[1]) < reserved_q));
 
   // winner stage: two results at most wait for the check, and a winner's locator is
   // replaced only when the error-value pipeline holds no codeword
   result_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) result_push |-> (result_count_q < 2'd2));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      result_push |-> (result_count_q < 2'd2));
 
   locator_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       winner_solved |-> winner_solving && (forney_markers_q == '0));
 
   // cover points
@@ -218,10 +234,10 @@ module crs_chase_chk
   end
 
   cp_equal_scores :
-  cover property (@(posedge clk) disable iff (!rst_n) score_tie);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) score_tie);
 
   cp_reset_full_queue :
-  cover property (@(posedge clk) !rst_n && ctxs_full_q);
+  cover property (@(posedge clk) reset_seen && !rst_n && ctxs_full_q);
 
 endmodule
 

@@ -57,6 +57,16 @@ module crs_chien_forney_chk
     input logic [    T_W-1:0]              emit_deg
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned ResultDepth = HARD_LATENCY / CW_MIN_CYCLES + 2;
   localparam int unsigned RootDepth = 64;
   localparam int unsigned EndDepth = 4;
@@ -76,20 +86,22 @@ module crs_chien_forney_chk
   end
 
   result_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       bm_chien_valid_q |-> since_result_q >= 8'(CW_MIN_CYCLES - 1));
 
   // the start row of a result is still in the ring
   result_start_known :
-  assert property (@(posedge clk) disable iff (!rst_n) bm_chien_valid_q |-> lookup_sop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      bm_chien_valid_q |-> lookup_sop);
 
   // waiting results
   result_fifo_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       result_push |-> result_count_q < 4'(ResultDepth));
 
   result_fifo_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) result_pop |-> result_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      result_pop |-> result_count_q != '0);
 
   // a result is taken before its start row is replayed
   logic [7:0] head_age_q;
@@ -105,38 +117,42 @@ module crs_chien_forney_chk
   end
 
   head_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) head_age_q < 8'(HARD_LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_age_q < 8'(HARD_LATENCY));
 
   // a codeword with a result ends normally
   active_not_aborted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       active_valid_q && (abort_s0 || sop_s0) |-> eop_s0 && valid_s0);
 
   // root queue
   row_roots_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       row_live_s4 |-> row_count_s4 <= SplitW'(RecMax));
 
   root_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       32'(root_count_q) + 32'(root_push_count) <= RootDepth);
 
   // ended codewords
   end_fifo_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> end_count_q < 3'(EndDepth));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      end_push |-> end_count_q < 3'(EndDepth));
 
   end_fifo_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) end_pop |-> end_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      end_pop |-> end_count_q != '0);
 
   // correction slots
   for (genvar tag = 0; tag < Tags; tag++) begin : g_tag
     landed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) landed_q[tag] <= (T_W + 1)'(T_MAX));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        landed_q[tag] <= (T_W + 1)'(T_MAX));
   end
 
   for (genvar slot = 0; slot < Picks; slot++) begin : g_slot
     tag_free_on_emit :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         emit && land_valid[slot] |-> land_tag[slot] != emit_tag);
   end
 
@@ -165,42 +181,43 @@ module crs_chien_forney_chk
   end
 
   pending_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_count_q < 5'(PendingDepth));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pending_count_q < 5'(PendingDepth));
 
   write_has_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q |-> pending_count_q != '0);
 
   write_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q |-> chien_queue_wr_entry_q == pending_entry_q[pending_rd_q]);
 
   // descriptor fields
   fail_without_corrections :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q && chien_queue_wr_desc_q.fail |-> chien_queue_wr_desc_q.ncorr == '0);
 
   corrections_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q |-> chien_queue_wr_desc_q.ncorr <= CORR_CNT_W'(T_MAX));
 
   hard_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q |-> !chien_queue_wr_desc_q.rescued && !chien_queue_wr_desc_q.lowconf);
 
   // cover points
   cp_t_errors :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q && !chien_queue_wr_desc_q.fail &&
       (chien_queue_wr_desc_q.ncorr == chien_queue_wr_desc_q.prof.t));
 
   cp_t_plus_one_errors :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       bm_chien_valid_q && (bm_chien_len_q == bm_chien_ctx_q.prof.t + 1'b1));
 
   // a locator of degree t or less that has fewer roots than its degree below n
   cp_root_past_n :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       emit && !emit_prefail && (emit_roots < {1'b0, emit_deg}));
 
 endmodule

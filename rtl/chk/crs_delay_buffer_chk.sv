@@ -15,6 +15,16 @@ module crs_delay_buffer_chk
     input crs_row_side_t             delay_out_side_q
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned HistDepth = 2048;
   localparam int unsigned HistW = $clog2(HistDepth);
 
@@ -48,27 +58,28 @@ module crs_delay_buffer_chk
   assign hist_out_ptr = hist_ptr_q - HistW'(LATENCY);
 
   // row numbers count cycles
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> front_delay_marks_q.row == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      live_q |-> front_delay_marks_q.row == $past(
       front_delay_marks_q.row
   ) + 1'b1)
   else $error("front row number did not advance by one");
 
   // rows exist only once written after reset
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       delay_out_valid_q == (seen_q >= 12'(LATENCY)))
   else $error("delay_out_valid_q does not match the rows written since reset");
 
   // exact latency
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       delay_out_valid_q |-> delay_out_row_q == hist_row[hist_out_ptr])
   else $error("delay row %0d leaves, expected %0d", delay_out_row_q, hist_row[hist_out_ptr]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       delay_out_valid_q |-> delay_out_side_q == hist_side[hist_out_ptr])
   else $error("delay sideband differs from the row written %0d cycles earlier", LATENCY - 1);
 
   // one row a cycle, so none is lost or repeated
-  assert property (@(posedge clk) disable iff (!rst_n) delay_out_valid_q && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) delay_out_valid_q && $past(
       delay_out_valid_q
   ) |-> delay_out_row_q == $past(
       delay_out_row_q
@@ -76,7 +87,7 @@ module crs_delay_buffer_chk
   else $error("delay row %0d follows row %0d", delay_out_row_q, $past(delay_out_row_q));
 
   // no stale sideband
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !delay_out_valid_q |-> delay_out_side_q == '0)
   else $error("sideband of a row that does not exist is not zero");
 

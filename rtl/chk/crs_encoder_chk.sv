@@ -68,6 +68,16 @@ module crs_encoder_chk
     input logic                skid_pop
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned LeftW = N_W + 1;
   localparam int unsigned LiveW = $clog2(SETS + 1);
 
@@ -86,13 +96,13 @@ module crs_encoder_chk
 
   // transmit handshakes
   a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axis_tx_tvalid && !s_axis_tx_tready |=> s_axis_tx_tvalid && $stable(
       s_axis_tx_tdata
   ));
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axis_tx_tvalid && !m_axis_tx_tready |=>
     m_axis_tx_tvalid && $stable(
       m_axis_tx_tdata
@@ -101,22 +111,23 @@ module crs_encoder_chk
   ));
 
   a_out_user :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axis_tx_tvalid |->
     (m_axis_tx_tuser.sop ? (m_axis_tx_tuser.sop_idx < IDX_W'(BEAT_SYMS))
                          : (m_axis_tx_tuser.sop_idx == '0) && (m_axis_tx_tuser.tag == '0)));
 
   a_ready_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !prof_ready_q |-> !s_axis_tx_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !prof_ready_q |-> !s_axis_tx_tready);
 
   // profiles
   a_profile_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) prof_ready_q |-> profile_ok(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) prof_ready_q |-> profile_ok(
       prof_cur_q.n, prof_cur_q.k, prof_cur_q.t
   ));
 
   a_profile_adopted :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> profile_ok(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc_start |-> profile_ok(
       prof_next.n, prof_next.k, prof_next.t
   ));
 
@@ -131,39 +142,42 @@ module crs_encoder_chk
   assign newest = regs_enc_commit_q ? regs_enc_prof_q : committed_q;
 
   a_adopt_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     prof_ready_q && acc_start |=> prof_cur_q == $past(
       newest
   ));
 
   a_adopt_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     prof_ready_q && acc_idle |=> prof_cur_q == $past(
       newest
   ));
 
   a_hold_in_message :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     prof_ready_q && !acc_start && !acc_idle |=> prof_cur_q == $past(
       prof_cur_q
   ));
 
   a_one_start_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> !acc_start_wait_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      acc_start |-> !acc_start_wait_q);
 
   a_start_was_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_enc_start_d |-> acc_start_wait_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      frame_enc_start_d |-> acc_start_wait_q);
 
   // input queue
   a_in_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_push |-> (in_cnt_q < InCntW'(3)) || in_pop);
 
   a_in_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pop |-> in_cnt_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_pop |-> in_cnt_q != '0);
 
   a_in_empty_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_cnt_q == '0) |-> (in_off_q == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (in_cnt_q == '0) |-> (in_off_q == '0));
 
   // codeword boundaries of the framed beats
   logic             start_n_valid_q;
@@ -202,29 +216,29 @@ module crs_encoder_chk
   end
 
   a_sop_has_profile :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     beat && frame_insert_user_q.sop |-> start_n_valid_q);
 
   a_first_at_slot0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     beat && !cw_open_q |-> frame_insert_user_q.sop && (frame_insert_user_q.sop_idx == '0));
 
   a_no_sop_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     beat && cw_open_q && (cw_left_q >= LeftW'(BEAT_SYMS)) |-> !frame_insert_user_q.sop);
 
   a_sop_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     beat && cw_open_q && (cw_left_q < LeftW'(BEAT_SYMS)) |->
     frame_insert_user_q.sop && (LeftW'(frame_insert_user_q.sop_idx) == cw_left_q));
 
   a_end_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     beat |-> frame_insert_par_last_q == (cw_open_q && (cw_left_q <= LeftW'(BEAT_SYMS))));
 
   // solver takes one codeword at a time
   a_solve_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     syn_solve_valid_q |-> !om_active_q || om_handoff);
 
   // parity sets are written before use and never overwritten
@@ -236,20 +250,20 @@ module crs_encoder_chk
   end
 
   a_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (|solve_insert_wr_valid_q) |-> live_q < LiveW'(SETS));
 
   a_parity_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     adv && ins_valid && (ins_par_hi != ins_par_lo) |-> live_q != '0);
 
   // output skid
   a_skid_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     skid_push |-> (skid_cnt_q < SkidCntW'(2)) || skid_pop);
 
   a_skid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_cnt_q <= SkidCntW'(2));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skid_cnt_q <= SkidCntW'(2));
 
 endmodule
 

@@ -29,7 +29,7 @@ module crs_hbank_chk
   // verilator lint_on PROCASSINIT
 
   always @(posedge clk) begin
-    if (!rst_edge_n) edge_reset_seen <= 1'b1;
+    if (!rst_edge_n && ($realtime > 0)) edge_reset_seen <= 1'b1;
   end
 
   // refused writes change nothing

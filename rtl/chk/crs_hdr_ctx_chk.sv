@@ -31,6 +31,16 @@ module crs_hdr_ctx_chk
     input logic signed [HDR_METRIC_W-1:0] thr_q
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   logic ran_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -42,46 +52,52 @@ module crs_hdr_ctx_chk
   end
 
   // limits, while the settings hold
-  assert property (@(posedge clk) disable iff (!rst_n) run || ran_q |-> ext_q <= limit)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      run || ran_q |-> ext_q <= limit)
   else $error("context made %0d extensions, limit %0d", ext_q, limit);
 
-  assert property (@(posedge clk) disable iff (!rst_n) run || ran_q |-> steps_q <= step_limit)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      run || ran_q |-> steps_q <= step_limit)
   else $error("context took %0d steps, limit %0d", steps_q, step_limit);
 
-  assert property (@(posedge clk) disable iff (!rst_n) run && !start && !done_q |-> steps_q < step_limit)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      run && !start && !done_q |-> steps_q < step_limit)
   else $error("context still running after %0d steps, limit %0d", steps_q, step_limit);
 
-  assert property (@(posedge clk) disable iff (!rst_n) run || ran_q |-> depth_q <= info_bits)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      run || ran_q |-> depth_q <= info_bits)
   else $error("depth %0d beyond the information bits", depth_q);
 
   // own copies match the settings
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       run && !start |-> metric_q == metric && delta_t_q == delta_t)
   else $error("table or threshold step changed during the search");
 
   // forward test through the margin matches the new metric
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> fwd_clear == (fwd_metric >= thr_q))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      active |-> fwd_clear == (fwd_metric >= thr_q))
   else $error("forward test disagrees with metric %0d", fwd_metric);
 
   // one action a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) active |-> $onehot(
       {update && !refuse && !fwd && !back && !thr_change, fwd, back, thr_change, refuse}
   ))
   else $error("context takes more or less than one action");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !active |-> !(fwd || back || thr_change))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !active |-> !(fwd || back || thr_change))
   else $error("stopped context moves");
 
   // threshold stays on the grid and below the current node
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       active |-> ((thr_q & HDR_METRIC_W'(delta_t - 1'b1)) == '0) && (thr_q <= lam_q))
   else $error("threshold %0d off the grid or above the node metric %0d", thr_q, lam_q);
 
   // a stop holds until the next start
-  assert property (@(posedge clk) disable iff (!rst_n) done_q && !start |=> done_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done_q && !start |=> done_q)
   else $error("context restarted without a start");
 
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> done_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) valid_q |-> done_q)
   else $error("valid context still running");
 
 endmodule

@@ -22,6 +22,16 @@ module crs_hdr_dec_chk
     input logic                   result_done
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned AgeW = $clog2(DEADLINE + 2);
 
   logic            busy_q;
@@ -45,46 +55,53 @@ module crs_hdr_dec_chk
   end
 
   // every header end is claimed in the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) end_row |=> hdr_queue_claim_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      end_row |=> hdr_queue_claim_valid_q)
   else $error("header end without a claim");
 
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_queue_claim_valid_q |-> $past(end_row))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hdr_queue_claim_valid_q |-> $past(
+      end_row
+  ))
   else $error("claim without a header end");
 
   // one header at a time, and its result leaves before the deadline
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take |-> !busy_q)
   else $error("header taken while another is in flight");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       hdr_queue_merge_valid_q |-> busy_q && (32'(age_q) + 2 <= DEADLINE))
   else $error("result %0d cycles after the header end, deadline %0d", age_q + 2, DEADLINE);
 
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_queue_merge_valid_q |=> !busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hdr_queue_merge_valid_q |=> !busy_q)
   else $error("result did not free the decoder");
 
   // the search stops within its limits
-  assert property (@(posedge clk) disable iff (!rst_n) granted <= HDR_GRANT_W'(HDR_EXT_LIMIT))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      granted <= HDR_GRANT_W'(HDR_EXT_LIMIT))
   else $error("%0d extensions granted, limit %0d", granted, HDR_EXT_LIMIT);
 
-  assert property (@(posedge clk) disable iff (!rst_n) search_cycles <= step_limit)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) search_cycles <= step_limit)
   else $error("search ran %0d cycles, step limit %0d", search_cycles, step_limit);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       search_start |-> (seqs != '0) && (seqs <= HDR_SEQ_W'(HDR_SEQ_MAX)))
   else $error("search started with %0d sequences", seqs);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       search_start |-> ##[1:HDR_STEP_MAX+1] (search_end || abandon || !busy_q))
   else $error("search did not end within the step limit");
 
   // stage handshakes come only while a header is in flight
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rank_done || load_done || search_end || result_done |-> busy_q)
   else $error("decoder stage finished without a header in flight");
 
   // cover points
   cp_hdr_global_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) granted == HDR_GRANT_W'(HDR_EXT_LIMIT));
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      granted == HDR_GRANT_W'(HDR_EXT_LIMIT));
 
 endmodule
 

@@ -17,24 +17,35 @@ module crs_lrs_select_chk
     input logic [(1<<CONF_W)-1:0][$clog2(ETA_MAX+1)-1:0] list_count_q
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned Latency = 6;
 
   // fixed latency from the end row
   end_to_list :
-  assert property (@(posedge clk) disable iff (!rst_n) emit_s0 |-> ##Latency lrs_chase_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      emit_s0 |-> ##Latency lrs_chase_valid_q);
 
   list_from_end :
-  assert property (@(posedge clk) disable iff (!rst_n) lrs_chase_valid_q |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lrs_chase_valid_q |-> $past(
       emit_s0, Latency
   ));
 
   only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) emit_s0 |-> open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) emit_s0 |-> open_q);
 
   // lowest confidence first, earlier symbol first among equals
   for (genvar slot = 1; slot < ETA_MAX; slot++) begin : g_order
     list_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         lrs_chase_valid_q |-> (lrs_chase_list_q[slot-1].conf < lrs_chase_list_q[slot].conf) ||
         ((lrs_chase_list_q[slot-1].conf == lrs_chase_list_q[slot].conf) &&
          (lrs_chase_list_q[slot-1].offset < lrs_chase_list_q[slot].offset)))
@@ -43,7 +54,8 @@ module crs_lrs_select_chk
 
   for (genvar level = 0; level < (1 << CONF_W); level++) begin : g_count
     count_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(list_count_q[level]) <= ETA_MAX);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        int'(list_count_q[level]) <= ETA_MAX);
   end
 
 endmodule

@@ -33,6 +33,16 @@ module crs_regs_chk
     input logic         [        3:0]              irq_enable_q
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   // the edge copy of the reset comes out of the synchronizer one clock after
   // time zero, so its checks wait until it has been seen asserted
   // verilator lint_off PROCASSINIT
@@ -40,7 +50,7 @@ module crs_regs_chk
   // verilator lint_on PROCASSINIT
 
   always @(posedge clk) begin
-    if (!rst_edge_n) edge_reset_seen <= 1'b1;
+    if (!rst_edge_n && ($realtime > 0)) edge_reset_seen <= 1'b1;
   end
 
   localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
@@ -65,17 +75,6 @@ module crs_regs_chk
   crs_profile_t                               enc_prof_prev;
   logic         [   CNT_NUM-1:0]              cnt_clear_prev;
   logic         [   CNT_NUM-1:0][COUNT_W-1:0] cnt_prev;
-
-  // A reset held from time zero gives no negedge, so flops keep their initial
-  // values until the first clock edge. Checks that ignore reset skip that edge.
-  // verilator lint_off PROCASSINIT
-  // simulation-only marker, set up by its declaration
-  logic                                       sim_started = 1'b0;
-
-  always @(posedge clk) begin
-    sim_started <= 1'b1;
-  end
-  // verilator lint_on PROCASSINIT
 
   assign apb_done = apb_psel && apb_penable && apb_pready;
   assign commit_write = apb_done && apb_pwrite && (apb_paddr == AddrCommit) && apb_pstrb[0]
@@ -106,32 +105,33 @@ module crs_regs_chk
 
   // apb requester
   a_apb_enable_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_penable |-> apb_psel);
 
   a_apb_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
   a_apb_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apb_penable && !apb_penable_prev |-> apb_setup_prev);
 
   a_apb_wait_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable);
 
   a_apb_done_ends_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_done |=> !apb_penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_done |=> !apb_penable);
 
   a_apb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      apb_psel && apb_penable |-> apb_held);
 
   // apb completer
   a_apb_not_ready_in_reset :
-  assert property (@(posedge clk) sim_started && !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !apb_pready);
 
   a_apb_error_in_access :
-  assert property (@(posedge clk) sim_started && apb_pslverr |-> apb_done);
+  assert property (@(posedge clk) reset_seen && apb_pslverr |-> apb_done);
 
   // one pulse per accepted commit, and one after reset
   a_front_commit_pulse :
@@ -161,7 +161,7 @@ module crs_regs_chk
   // counters fall only on a clear
   for (genvar cnt = 0; cnt < CNT_NUM; cnt++) begin : g_cnt
     a_cnt_no_decrease :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         cnt_q[cnt] < cnt_prev[cnt] |-> cnt_clear_prev[cnt]);
   end
 
@@ -173,10 +173,11 @@ module crs_regs_chk
   end
 
   cp_counter_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) |cnt_full);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) |cnt_full);
 
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      irq == |(irq_status_q & irq_enable_q));
 
 endmodule
 

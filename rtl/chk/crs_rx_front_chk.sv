@@ -18,6 +18,16 @@ module crs_rx_front_chk
     input logic                          pend_valid_s1
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned ReadyWaitMax = 4;
   localparam int unsigned ReadyWaitW = $clog2(ReadyWaitMax + 1);
 
@@ -43,10 +53,10 @@ module crs_rx_front_chk
   end
 
   // checks are gated by a flop rather than by rst_n itself, to keep the reset net asynchronous only
-  assign chk_live = (ready_wait != '0);
+  assign chk_live = reset_seen && (ready_wait != '0);
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !chk_live |-> !s_axis_rx_tready);
+  assert property (@(posedge clk) reset_seen && !chk_live |-> !s_axis_rx_tready);
 
   a_ready_after_load :
   assert property (@(posedge clk) disable iff (!chk_live)

@@ -15,6 +15,16 @@ module crs_rx_out_chk
     input logic                               sop_s4
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   crs_rx_tuser_t user;
   logic          start_mark;
 
@@ -22,54 +32,58 @@ module crs_rx_out_chk
   assign start_mark = user.sop || user.rej;
 
   // descriptor meets its start row
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       queue_out_fetch_valid_q |-> exists_s4 && sop_s4)
   else $error("fetched descriptor does not meet a start row");
 
   // marks of one beat
-  assert property (@(posedge clk) disable iff (!rst_n) !(user.sop && user.rej))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(user.sop && user.rej))
   else $error("beat holds both a start and a rejected strobe");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       user.nodata |-> !start_mark && !user.eop && user.abort)
   else $error("beat without symbols carries marks other than abort");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_rx_tvalid |-> user == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !m_axis_rx_tvalid |-> user == '0)
   else $error("tuser not zero without tvalid");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_axis_rx_tvalid && user.nodata |-> m_axis_rx_tdata == '0)
   else $error("beat without symbols carries data");
 
   // mark fields
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !start_mark |-> user.sop_idx == '0 && user.sop_kind == KIND_PAYLOAD && user.sop_tag == '0)
   else $error("start fields without a start");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !user.abort |-> user.abort_kind == KIND_PAYLOAD && user.abort_tag == '0)
   else $error("abort fields without an abort");
 
   // end status only with an end
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !user.eop |-> user.eop_idx == '0 && user.eop_kind == KIND_PAYLOAD && user.eop_tag == '0 &&
       user.corr_cnt == '0 && !user.uncorr && !user.rescued && !user.timeout && !user.lowconf &&
       !user.overrun)
   else $error("end status without an end");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(user.uncorr && user.rescued))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(user.uncorr && user.rescued))
   else $error("codeword both uncorrectable and rescued");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       user.overrun |-> user.corr_cnt == '0 && !user.uncorr && !user.rescued && !user.timeout)
   else $error("overrun codeword carries a decode status");
 
   // cover points
   cp_abort_nodata :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axis_rx_tvalid && user.nodata && user.abort);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.nodata && user.abort);
 
   cp_soft_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axis_rx_tvalid && user.eop && user.timeout);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.eop && user.timeout);
 
 endmodule
 

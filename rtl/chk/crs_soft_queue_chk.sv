@@ -51,6 +51,16 @@ module crs_soft_queue_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   // expected entries
   logic [QIDX_W-1:0] alloc_next_q;
   logic [QIDX_W-1:0] fetch_next_q;
@@ -70,28 +80,29 @@ module crs_soft_queue_chk
   end
 
   // allocation
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       alloc |-> !live_q[front_queue_marks_q.eop_entry])
   else $error("queue overflow, entry %0d allocated while live", front_queue_marks_q.eop_entry);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       alloc |-> front_queue_marks_q.eop_entry == alloc_next_q)
   else $error("entry %0d allocated out of order", front_queue_marks_q.eop_entry);
 
   // fetch
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_queue_fetch_valid |-> live_q[out_queue_fetch_entry])
   else $error("queue underflow, entry %0d fetched while not live", out_queue_fetch_entry);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_queue_fetch_valid |-> out_queue_fetch_entry == fetch_next_q)
   else $error("entry %0d fetched out of order", out_queue_fetch_entry);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_queue_fetch_valid |-> ##3 queue_out_fetch_valid_q)
   else $error("fetch result missing");
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_out_fetch_valid_q |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      queue_out_fetch_valid_q |-> $past(
       out_queue_fetch_valid, 3
   ))
   else $error("fetch result without a fetch");
@@ -101,10 +112,10 @@ module crs_soft_queue_chk
 
   assign probe_move = out_queue_probe_entry - probe_base_q;
 
-  assert property (@(posedge clk) disable iff (!rst_n) probe_move <= QIDX_W'(1))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) probe_move <= QIDX_W'(1))
   else $error("probe moved from entry %0d to %0d", probe_base_q, out_queue_probe_entry);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       queue_out_probe_live == live_q[out_queue_probe_entry] &&
       (!queue_out_probe_live || queue_out_probe_start_row == start_row_q[out_queue_probe_entry]))
   else $error("probe answer for entry %0d differs from its state", out_queue_probe_entry);
@@ -114,51 +125,54 @@ module crs_soft_queue_chk
 
     assign entry = probe_base_q + QIDX_W'(slot);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         probe_live_q[slot] == live_q[entry] &&
         (!probe_live_q[slot] || probe_start_row_q[slot] == start_row_q[entry]))
     else $error("probe window differs from entry %0d", entry);
   end
 
   // hard results and claims
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q |->
       live_q[chien_queue_wr_entry_q] && kind_q[chien_queue_wr_entry_q] == KIND_PAYLOAD)
   else
     $error("hard result for entry %0d, which is not a live payload entry", chien_queue_wr_entry_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       soft_queue_claim_valid_q |-> live_q[soft_queue_claim_entry_q])
   else $error("claim of entry %0d, which is not live", soft_queue_claim_entry_q);
 
   // holding registers
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chien_queue_wr_valid_q |-> (hard_fifo_count_q < 3'd4) || hard_leave)
   else $error("hard result fifo overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) hard_leave |-> hard_hold_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hard_leave |-> hard_hold_valid_q)
   else $error("hard result fifo underflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       soft_queue_merge_valid_q |-> !merge_hold_valid_q || merge_leave)
   else $error("merge holding register overflow");
 
   // merges
-  assert property (@(posedge clk) disable iff (!rst_n) merge_go |-> live_q[merge_hold_q.entry])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      merge_go |-> live_q[merge_hold_q.entry])
   else $error("merge written into locked entry %0d", merge_hold_q.entry);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(queue_soft_merge_ack_q && queue_soft_merge_drop_q))
   else $error("merge both acknowledged and dropped");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(queue_hdr_merge_ack_q && queue_hdr_merge_drop_q))
   else $error("header merge both acknowledged and dropped");
 
-  assert property (@(posedge clk) disable iff (!rst_n) hard_go |-> !merged_q[hard_hold_entry_q])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hard_go |-> !merged_q[hard_hold_entry_q])
   else $error("hard result written over the merged result of entry %0d", hard_hold_entry_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       soft_queue_merge_valid_q && out_queue_fetch_valid &&
       soft_queue_merge_q.entry == out_queue_fetch_entry |-> ##2 queue_soft_merge_drop_q)
   else $error("merge that met a fetch of its entry was not dropped");

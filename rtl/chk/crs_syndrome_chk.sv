@@ -18,6 +18,16 @@ module crs_syndrome_chk
     input logic             cw_open_s1
 );
 
+  // The first evaluation in Verilator can show a clock edge at time zero on the random initial
+  // values, before the testbench drives any pin, so checks start after a reset seen later.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
+  end
+
   logic short_cw;
   logic close_old;
   logic end_beat;
@@ -28,30 +38,33 @@ module crs_syndrome_chk
 
   // marks
   a_marks_need_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_sop || in_eop) |-> in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (in_sop || in_eop) |-> in_valid);
 
   a_sop_idx_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid && in_sop |-> in_sop_idx < IDX_W'(BEAT_SYMS));
 
   a_eop_idx_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid && in_eop |-> in_eop_idx < IDX_W'(BEAT_SYMS));
 
   // open and close
   a_eop_needs_open :
-  assert property (@(posedge clk) disable iff (!rst_n) close_old |-> cw_open_s1 && !in_abort);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      close_old |-> cw_open_s1 && !in_abort);
 
   a_sop_needs_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid && in_sop && cw_open_s1 |-> in_abort || (in_eop && (in_eop_idx < in_sop_idx)));
 
   // latency
   a_result_after_eop :
-  assert property (@(posedge clk) disable iff (!rst_n) end_beat |-> ##SYN_LATENCY out_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      end_beat |-> ##SYN_LATENCY out_valid_q);
 
   a_result_has_eop :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid_q |-> $past(
       end_beat, SYN_LATENCY
   ));
 

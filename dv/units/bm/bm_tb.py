@@ -8,6 +8,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from common.reset import assert_before_clock
+
 CFG = json.loads(os.environ["CRS_BM_CFG"])
 M = CFG["GF_M"]
 PAR = CFG["PAR"]
@@ -148,6 +150,7 @@ def check(case, lam_word, omega_word, length, ctx):
 
 async def run_cases(dut, cases, gaps):
     """Feed the cases with the given input spacing, check every result and a fixed latency."""
+    await assert_before_clock(dut.rst_n)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     dut.in_valid.value = 0

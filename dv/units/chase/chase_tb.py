@@ -10,6 +10,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common.reset import assert_before_clock
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from chase_model import Field  # noqa: E402
@@ -63,6 +65,7 @@ class Bench:
     async def reset(self, clock=True):
         dut = self.dut
         if clock:
+            await assert_before_clock(dut.rst_n)
             cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
         for name in ("syn_chase_valid_q", "syn_chase_syn_q", "syn_chase_ctx_q",

@@ -12,6 +12,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common.reset import assert_before_clock
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from chase_model import Field  # noqa: E402
@@ -137,6 +139,7 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
+        await assert_before_clock(dut.rst_n)
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
         for name in ("in_ctx_syn", "in_ctx_t", "in_ctx_sop_idx", "in_valid", "in_marker",

@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from cf_stream import (CTX_FIELDS, MARKS_FIELDS, T_MAX, Cases, Codeword, Stream, check_writes,
                        pack, pack_profile, random_prof, width)
+from common.reset import assert_before_clock
 from rs_model import RsField
 
 GF_M = int(os.environ["CF_GF_M"])
@@ -51,6 +52,7 @@ async def run_stream(dut, stream, latency, tail=200):
     assert width(MARKS_FIELDS) == len(dut.front_chien_marks_q)
     assert width(CTX_FIELDS) == len(dut.bm_chien_ctx_q)
     dut.rst_n.value = 0
+    await assert_before_clock(dut.rst_n)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await reset(dut)
     results = {}

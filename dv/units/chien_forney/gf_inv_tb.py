@@ -6,6 +6,8 @@ import galois
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common.reset import assert_before_clock
+
 GF_M = int(os.environ["INV_GF_M"])
 GF_POLY = int(os.environ["INV_GF_POLY"])
 LATENCY = GF_M - 1
@@ -15,6 +17,7 @@ LATENCY = GF_M - 1
 async def every_element(dut):
     field = galois.GF(2**GF_M, irreducible_poly=galois.Poly.Int(GF_POLY))
     rng = random.Random(GF_M)
+    await assert_before_clock(dut.rst_n)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     dut.in_valid.value = 0

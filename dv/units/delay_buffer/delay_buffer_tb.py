@@ -7,6 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from common.reset import assert_before_clock
 from units import crs_structs as cs
 
 GF_M = int(os.environ["CRS_GF_M"])
@@ -51,6 +52,7 @@ class Bench:
         self.stale_free_cycles = 0
 
     async def start(self):
+        await assert_before_clock(self.dut.rst_n)
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         self.drive_idle()
         self.dut.rst_n.value = 0

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
 
+from common.reset import assert_before_clock
 from units.crs_structs import PROFILE, pack
 
 CFG = json.loads(os.environ["CRS_ENC_CFG"])
@@ -126,6 +127,7 @@ class Env:
 
     async def start(self, prof):
         dut = self.dut
+        await assert_before_clock(dut.rst_n)
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
         dut.rst_edge_n.value = 0

@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import hdr_model as hm
+from common.reset import assert_before_clock
 
 METRIC_W = 18
 
@@ -23,6 +24,7 @@ class CtxBench:
 
     async def start(self):
         dut = self.dut
+        await assert_before_clock(dut.rst_n)
         Clock(dut.clk, 2, unit="ns").start()
         dut.rst_n.value = 0
         for name in ("load_valid", "load_parity", "load_hard", "load_conf", "start", "enable",

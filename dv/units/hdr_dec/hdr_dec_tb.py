@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 
 import hdr_model as hm
+from common.reset import assert_before_clock
 from crs_model.header import decode_batch
 from crs_model.header_bench import TARGET, header_words
 
@@ -37,6 +38,7 @@ class DecBench:
 
     async def start(self):
         dut = self.dut
+        await assert_before_clock(dut.rst_n)
         Clock(dut.clk, 2, unit="ns").start()
         dut.rst_n.value = 0
         dut.rst_edge_n.value = 0

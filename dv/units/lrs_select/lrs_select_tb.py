@@ -10,6 +10,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common.reset import assert_before_clock
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from crs_structs import MARKS, pack  # noqa: E402
@@ -131,6 +133,7 @@ def unpack_list(word):
 
 
 async def run_rows(dut, rows, tail=20):
+    await assert_before_clock(dut.rst_n)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     dut.front_lrs_marks_q.value = 0

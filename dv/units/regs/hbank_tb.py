@@ -10,6 +10,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
+from common.reset import assert_before_clock
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 os.environ.setdefault("NUMBA_CACHE_DIR",
                       str(Path(__file__).resolve().parents[3] / "build" / "hdr" / "numba"))
@@ -50,6 +52,7 @@ class Bench:
         dut.enc_regs_pend_q.value = 0
         dut.front_regs_hbank_use_q.value = 0
         dut.hdr_regs_hbank_busy_q.value = 0
+        await assert_before_clock(dut.rst_n)
         Clock(dut.clk, 10, unit="ns").start()
         self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk, seednum=1)
         self.apb.return_int = True

@@ -10,6 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 import regs_model as rm
+from common.reset import assert_before_clock
 
 CLK_NS = 10
 
@@ -44,6 +45,7 @@ class Bench:
         dut.front_regs_pend_q.value = 0
         dut.enc_regs_cur_tag_q.value = 0
         dut.enc_regs_pend_q.value = 0
+        await assert_before_clock(dut.rst_n)
         Clock(dut.clk, CLK_NS, unit="ns").start()
         self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk, seednum=1)
         self.apb.return_int = True

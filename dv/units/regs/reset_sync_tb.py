@@ -6,6 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from common.reset import assert_before_clock
+
 CLK_NS = 10
 
 
@@ -35,6 +37,7 @@ async def random_resets(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
     model = SyncModel()
     dut.arst_n.value = 0
+    await assert_before_clock(dut.arst_n)
     Clock(dut.clk, CLK_NS, unit="ns").start()
     stats = dict(asserted=0, glitches=0, checked=0)
 

@@ -13,6 +13,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
 from common import runner  # noqa: E402
+from common.reset import assert_before_clock  # noqa: E402
 
 CONF_OF_LEVEL = (3, 2, 1, 0, 0, 1, 2, 3)
 CW_GAP_MAX = 8
@@ -210,9 +211,9 @@ class Bench:
         self.rows_checked = 0
         self.at_falling_edge = False
         self.stalled = None
+        self.clock_started = False
         dut.rst_n.value = 0
         dut.rst_edge_n.value = 0
-        Clock(dut.clk, 2, unit="ns").start(start_high=False)
 
     def profile(self, tag, extra=0, **kwargs):
         return Profile(n=11 * self.width + extra, tag=tag, **kwargs)
@@ -252,6 +253,10 @@ class Bench:
     async def reset(self, prof, cycles=3):
         """Hold both resets, then release them and start from the given profile."""
         dut = self.dut
+        if not self.clock_started:
+            await assert_before_clock(dut.rst_n)
+            Clock(dut.clk, 2, unit="ns").start(start_high=False)
+            self.clock_started = True
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.rst_edge_n.value = 0

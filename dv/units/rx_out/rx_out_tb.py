@@ -7,6 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from common.reset import assert_before_clock
 from units import crs_structs as cs
 
 GF_M = int(os.environ["CRS_GF_M"])
@@ -226,6 +227,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
+        await assert_before_clock(dut.rst_n)
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         self.drive_row(None)
         dut.queue_out_probe_live.value = 0

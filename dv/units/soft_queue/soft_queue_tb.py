@@ -7,6 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from common.reset import assert_before_clock
 from units import crs_structs as cs
 
 FETCH_LATENCY = 3
@@ -58,6 +59,7 @@ class QueueBench:
         self.walked = {0: 0, 1: 0}
 
     async def start(self):
+        await assert_before_clock(self.dut.rst_n)
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         self.idle()
         self.dut.out_queue_probe_entry.value = 0

@@ -8,6 +8,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from common.reset import assert_before_clock
+
 CFG = json.loads(os.environ["CRS_SYN_CFG"])
 M = CFG["GF_M"]
 W = CFG["BEAT_SYMS"]
@@ -230,6 +232,7 @@ async def run_cycles(dut, cycles, log_limit=5):
 
 
 async def start(dut):
+    await assert_before_clock(dut.rst_n)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     drive_inputs(dut, dict(valid=0, sym=0, sop=0, sop_idx=0, eop=0, eop_idx=0, abort=0, ctx=0))
