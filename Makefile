@@ -49,7 +49,7 @@ elab-large elab-small: elab-%:
 
 test:
 	rm -rf build/coverage
-	$(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 dv
+	$(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 --durations=25 dv
 
 coverage:
 	$(PYTHON) dv/coverage_report/report.py

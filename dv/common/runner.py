@@ -3,10 +3,11 @@
 import fcntl
 import os
 import re
+import sys
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -18,6 +19,29 @@ COVERAGE_DATA = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build")) / "covera
 
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
+
+# The top-level tests drive and watch the ports only, so nothing below them is made public.
+# Their C++ builds faster at -O1 than at the default -Os and runs no slower.
+TOP_OPTIONS = dict(public="ports", opt_fast="-O1")
+
+
+class BenchVerilator(Verilator):
+    """Verilator whose rebuilds recompile only the C++ that changed."""
+
+    def __init__(self, public="all", opt_fast=None):
+        super().__init__()
+        self.public = public
+        self.opt_fast = opt_fast
+
+    def _build_command(self):
+        verilate, make = super()._build_command()
+        if self.public == "ports":
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
+        if self.opt_fast:
+            # the set-up code stays unoptimized, its largest functions take minutes at -O1
+            make = make + [f"OPT_FAST={self.opt_fast}"]
+        keep_times = [sys.executable, str(Path(__file__).with_name("keep_times.py")), str(self.build_dir)]
+        return [verilate, keep_times, make]
 
 
 def rtl(path):
@@ -39,9 +63,15 @@ def filelist(name):
     return paths
 
 
-def build(toplevel, sources, build_name, parameters=None, build_args=None):
+def ports(source):
+    """Port names of the module in a source, from the header that ends at the first ");"."""
+    header = Path(source).read_text().split(");", 1)[0]
+    return re.findall(r"^\s*(?:input|output|inout)\b[^;]*?(\w+)\s*,?\s*$", header, re.M)
+
+
+def build(toplevel, sources, build_name, parameters=None, build_args=None, public="all", opt_fast=None):
     """Build a bench when stale, one process at a time per build folder."""
-    runner = get_runner("verilator")
+    runner = BenchVerilator(public, opt_fast)
     build_dir = BUILD / build_name
     if "CRS_BUILD_ROOT" in os.environ and Path(build_name).is_absolute():
         # keep a redirected run out of the default tree
@@ -65,6 +95,15 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None):
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        if public == "ports":
+            top_source = next(s for s in sources if Path(s).stem == toplevel)
+            control = build_dir.parent / f"{build_dir.name}_ports.vlt"
+            lines = ["`verilator_config"]
+            lines += [f'public_flat_rw -module "{toplevel}" -var "{name}"' for name in ports(top_source)]
+            text = "\n".join(lines) + "\n"
+            if not control.exists() or control.read_text() != text:
+                control.write_text(text)
+            sources = [control] + list(sources)
         try:
             runner.build(
                 sources=[str(s) for s in sources],
@@ -81,9 +120,9 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None):
 
 
 def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, testcase=None,
-        seed=1, extra_env=None, build_args=None):
+        seed=1, extra_env=None, build_args=None, public="all", opt_fast=None):
     """Build (when stale) and run one cocotb module, failing on any failed test."""
-    runner, build_dir = build(toplevel, sources, build_name, parameters, build_args)
+    runner, build_dir = build(toplevel, sources, build_name, parameters, build_args, public, opt_fast)
 
     # each run has its own folder, so runs of one build can go in parallel
     name = re.sub(r"[^\w.-]+", "_", f"{test_module}-{testcase or 'all'}-{seed}")

@@ -15,6 +15,7 @@ import shutil
 from concurrent.futures import ThreadPoolExecutor
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -24,6 +25,9 @@ WORK = ROOT / "build" / "mutants"
 WAIVED = HERE / "waived.tsv"
 PROVED = HERE / "proved.tsv"
 WAIVERS_MAX = 2
+
+# rough seconds of one mutant's run on two cores, to start the longest tests first
+GROUP_COST = {}
 
 
 def rows():
@@ -58,7 +62,22 @@ def table(path):
     return entries
 
 
-def judge(row, waived, proved):
+def reuse(previous, tree):
+    """Move the bench builds of an earlier mutant of the same test into a new tree.
+
+    The copied sources keep their times and only the mutated file is newer, so the
+    build recompiles the C++ of the changed modules and relinks.
+    """
+    if previous is None:
+        return
+    for folder in previous.iterdir():
+        if folder.is_dir() and folder.name != "rtl":
+            shutil.move(folder, tree / folder.name)
+    for runs in tree.glob("**/runs"):
+        shutil.rmtree(runs)
+
+
+def judge(row, waived, proved, previous=None):
     ident = row["id"]
     if ident in proved:
         # a proof takes minutes, so prove.py reruns it, not this run
@@ -67,6 +86,7 @@ def judge(row, waived, proved):
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", tree / "rtl")
+    reuse(previous, tree)
     if not apply(row, tree):
         return ident, "line gone"
     env = dict(os.environ, CRS_RTL_ROOT=str(tree), CRS_BUILD_ROOT=str(tree / "sim"),
@@ -95,10 +115,32 @@ def main():
     waived = table(WAIVED)
     proved = table(PROVED)
     chosen = [row for row in rows() if not wanted or row["id"] in wanted]
+
+    # the mutants of one test run in turn, each on its own tree, and reuse the last build
+    groups = {}
+    for row in chosen:
+        groups.setdefault(row["test"], []).append(row)
+
+    seconds = {}
+
+    def judge_group(group):
+        verdicts = []
+        previous = None
+        for row in group:
+            start = time.monotonic()
+            verdicts.append(judge(row, waived, proved, previous))
+            seconds[row["id"]] = time.monotonic() - start
+            if (WORK / row["id"]).exists() and row["id"] not in proved:
+                previous = WORK / row["id"]
+        return verdicts
+
+    # largest groups first, so that the workers finish together
+    order = sorted(groups.values(), key=lambda group: -sum(GROUP_COST.get(row["test"], 1) for row in group))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        summary = list(pool.map(lambda row: judge(row, waived, proved), chosen))
+        verdicts = dict(item for group in pool.map(judge_group, order) for item in group)
+    summary = [(row["id"], verdicts[row["id"]]) for row in chosen]
     for ident, verdict in summary:
-        print(ident, verdict)
+        print(f"{ident} {seconds[ident]:5.0f} s  {verdict}")
     killed = sum(1 for _, v in summary if v == "killed")
     waived_count = sum(1 for _, v in summary if v.startswith("survived, waived"))
     proved_count = sum(1 for _, v in summary if v.startswith("proved"))

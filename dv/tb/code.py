@@ -11,16 +11,19 @@ class GaloisCode:
         self.period = (1 << m) - 1
         self.field = galois.GF(1 << m, irreducible_poly=poly, primitive_element=2)
         self.alpha = self.field.primitive_element
+        self.exp = (self.alpha ** np.arange(self.period)).view(np.ndarray).astype(np.int64)
+        self.log = np.zeros(1 << m, dtype=np.int64)
+        self.log[self.exp] = np.arange(self.period)
 
     @functools.lru_cache(maxsize=None)
     def _rs(self, t):
         return galois.ReedSolomon(self.period, self.period - 2 * t, c=self.fcr, field=self.field)
 
     @functools.lru_cache(maxsize=None)
-    def _roots(self, n, t):
+    def _root_exponents(self, n, t):
         exponents = np.arange(n - 1, -1, -1)
         roots = np.arange(self.fcr, self.fcr + 2 * t)
-        return self.alpha ** ((roots[:, None] * exponents[None, :]) % self.period)
+        return (roots[:, None] * exponents[None, :]) % self.period
 
     def encode(self, message, n, k):
         """Systematic codeword of the shortened code, c_0 first."""
@@ -29,8 +32,11 @@ class GaloisCode:
         return [int(s) for s in self._rs((n - k) // 2).encode(self.field(list(message)))]
 
     def syndromes(self, word, t):
-        values = self._roots(len(word), t) @ self.field(list(word))
-        return [int(s) for s in values]
+        # sums of powers from the log tables, far quicker than a product of field matrices
+        received = np.asarray(word, dtype=np.int64)
+        live = received != 0
+        exponents = self._root_exponents(len(received), t)[:, live] + self.log[received[live]]
+        return np.bitwise_xor.reduce(self.exp[exponents % self.period], axis=1).tolist()
 
     def is_codeword(self, word, t):
         return not any(self.syndromes(word, t))

@@ -1,3 +1,5 @@
+import functools
+
 RX_OUT_FIELDS = [
     ("nodata", 0, 1),
     ("sop", 1, 1),
@@ -69,19 +71,38 @@ def confident_levels(symbol, m):
     return [7 if (symbol >> i) & 1 else 0 for i in range(m)]
 
 
+@functools.lru_cache(maxsize=None)
+def confident_table(m):
+    """Levels of every symbol value, as a list and packed 3 bits a level."""
+    levels = [tuple(confident_levels(symbol, m)) for symbol in range(1 << m)]
+    packed = [sum(level << (LEVEL_W * i) for i, level in enumerate(bits)) for bits in levels]
+    return levels, packed
+
+
 def flat_levels(levels, hard, m):
     """Per-bit levels of a beat as a flat list, symbol-major."""
     if levels is None:
-        return [lv for symbol in hard for lv in confident_levels(symbol, m)]
+        table = confident_table(m)[0]
+        return [lv for symbol in hard for lv in table[symbol]]
     if len(levels) == len(hard) and not isinstance(levels[0], int):
         return [int(lv) for per_symbol in levels for lv in per_symbol]
     return [int(lv) for lv in levels]
+
+
+OCTAL = "01234567"
 
 
 def pack_rx_data(hard, levels, m):
     """s_axis_rx_tdata: hard symbols low, then one 3-bit level per bit."""
     width = len(hard) * m
     word = pack_symbols(hard, m)
-    for position, level in enumerate(flat_levels(levels, hard, m)):
-        word |= (level & 7) << (width + LEVEL_W * position)
-    return word
+    if levels is None:
+        packed = confident_table(m)[1]
+        step = LEVEL_W * m
+        for j, symbol in enumerate(hard):
+            word |= packed[symbol] << (width + step * j)
+        return word
+
+    # one octal digit a level, the first level lowest
+    digits = "".join(OCTAL[level & 7] for level in reversed(flat_levels(levels, hard, m)))
+    return word | int(digits or "0", 8) << width

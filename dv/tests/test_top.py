@@ -30,12 +30,14 @@ def sources():
 
 def run(build, module, testcase, seed=1):
     runner.run("crs_rsfec_top", module, HERE, sources(), f"top_{build}", parameters=BUILDS[build],
-               testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build})
+               testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build},
+               **runner.TOP_OPTIONS)
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_build(build):
-    runner.build("crs_rsfec_top", sources(), f"top_{build}", parameters=BUILDS[build])
+    runner.build("crs_rsfec_top", sources(), f"top_{build}", parameters=BUILDS[build],
+                 **runner.TOP_OPTIONS)
 
 
 def test_large_line_rate():

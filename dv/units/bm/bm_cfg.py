@@ -45,6 +45,7 @@ def run_bm(name):
         test_dir=HERE,
         sources=BM_SOURCES,
         build_name=f"../synbm/bm_{name}",
+        public="ports",
         parameters=params,
         extra_env={
             "CRS_BM_CFG": json.dumps(cfg),
@@ -63,6 +64,7 @@ def run_gf_mul(name):
         test_dir=HERE,
         sources=MUL_SOURCES,
         build_name=f"../synbm/gf_mul_{name}",
+        public="ports",
         parameters={"GF_M": cfg["GF_M"], "GF_POLY": cfg["GF_POLY"]},
         extra_env={
             "CRS_GF_MUL_CFG": json.dumps(cfg),

@@ -65,6 +65,7 @@ def test_chase(build):
         test_dir=HERE,
         sources=check_sources(),
         build_name=f"../chase/check_{build}",
+        public="ports",
         parameters={name: params[name] for name in ("GF_M", "GF_POLY", "FCR")},
         extra_env={
             "CRS_CHECK_CFG": json.dumps(dict(params, SEED=seed + 100)),
@@ -78,6 +79,7 @@ def test_chase(build):
         test_dir=HERE,
         sources=sources(),
         build_name=f"../chase/chase_{build}",
+        public="ports",
         parameters=params,
         testcase=tests,
         build_args=["-CFLAGS", "-O0"],

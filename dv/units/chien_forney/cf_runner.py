@@ -52,6 +52,7 @@ def run_build(build, seed=1):
         test_dir=HERE,
         sources=SOURCES,
         build_name=str(ROOT / "build" / "chien" / build),
+        public="ports",
         parameters=params,
         extra_env=env,
     )

@@ -19,6 +19,7 @@ def test_gf_inv(gf_m):
         test_dir=HERE,
         sources=[RTL_ROOT / "rtl/pkg/crs_gf_pkg.sv", RTL_ROOT / "rtl/common/crs_gf_inv.sv"],
         build_name=str(ROOT / "build" / "chien" / f"gf_inv_{gf_m}"),
+        public="ports",
         parameters=dict(GF_M=gf_m, GF_POLY=poly),
         extra_env={"INV_GF_M": str(gf_m), "INV_GF_POLY": str(poly),
                    "COCOTB_REWRITE_ASSERTION_FILES": "gf_inv_tb.py"},

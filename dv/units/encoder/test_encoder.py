@@ -44,6 +44,7 @@ def test_encoder(name):
         test_dir=HERE,
         sources=SOURCES,
         build_name=f"../enc/encoder_{name}",
+        public="ports",
         parameters=params,
         # rewriting the asserts of galois breaks its compiled kernels
         extra_env={"CRS_ENC_CFG": json.dumps(cfg), "COCOTB_REWRITE_ASSERTION_FILES": "encoder_tb.py"},

@@ -31,6 +31,7 @@ def test_lrs_select(build):
         test_dir=HERE,
         sources=SOURCES,
         build_name=f"../chase/lrs_{build}",
+        public="ports",
         parameters=hdl,
         extra_env={"CRS_LRS_CFG": json.dumps(cfg)},
     )

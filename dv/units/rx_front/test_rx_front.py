@@ -628,6 +628,7 @@ def test_rx_front(build):
         sources=sources,
         # an absolute name replaces the runner's default build folder
         build_name=str(root / "build" / "front" / build),
+        public="ports",
         parameters=params,
         extra_env={"CRS_N_MAX": str(params["N_MAX"])},
     )

@@ -38,6 +38,7 @@ def run_syndrome(name):
         test_dir=HERE,
         sources=SOURCES,
         build_name=f"../synbm/syndrome_{name}",
+        public="ports",
         parameters=params,
         extra_env={
             "CRS_SYN_CFG": json.dumps(cfg),
