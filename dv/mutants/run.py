@@ -27,7 +27,14 @@ PROVED = HERE / "proved.tsv"
 WAIVERS_MAX = 2
 
 # rough seconds of one mutant's run on two cores, to start the longest tests first
-GROUP_COST = {}
+GROUP_COST = {
+    "dv/units/chase/test_chase_engine.py::test_chase[small]": 210,
+    "dv/units/encoder/test_encoder.py::test_encoder[small]": 120,
+    "dv/units/chien_forney/test_chien_forney_small.py": 85,
+    "dv/units/bm/test_bm_small.py": 70,
+    "dv/units/delay_buffer/test_delay_buffer.py::test_delay_buffer[small_shortest]": 25,
+}
+DEFAULT_COST = 60
 
 
 def rows():
@@ -135,7 +142,10 @@ def main():
         return verdicts
 
     # largest groups first, so that the workers finish together
-    order = sorted(groups.values(), key=lambda group: -sum(GROUP_COST.get(row["test"], 1) for row in group))
+    def cost(group):
+        return sum(GROUP_COST.get(row["test"], DEFAULT_COST) for row in group)
+
+    order = sorted(groups.values(), key=cost, reverse=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = dict(item for group in pool.map(judge_group, order) for item in group)
     summary = [(row["id"], verdicts[row["id"]]) for row in chosen]

@@ -79,7 +79,6 @@ def test_chase(build):
         test_dir=HERE,
         sources=sources(),
         build_name=f"../chase/chase_{build}",
-        public="ports",
         parameters=params,
         testcase=tests,
         build_args=["-CFLAGS", "-O0"],

@@ -68,11 +68,15 @@ the number of parallel jobs of every target and defaults to the number of
 cores.
 
 Each bench is built once per parameter set and shared by all tests that use
-it. The two top-level builds (large and small) are made first, while the unit
-benches run, and the top-level cases are then handed to the workers one at a
-time. Every bench is built with Verilator line and user coverage, and every run
-leaves its own data file, so `make coverage` only merges and reports the data
-of the last `make test`. Exclusions from the line and branch figures are listed
+it. The two top-level builds (large and small) are made first, each beside a
+long unit bench, and the other items follow, longest first, from the estimates
+in `dv/conftest.py`. The top-level benches and the unit benches whose tests
+reach only ports make only the toplevel's ports visible to VPI, so Verilator
+optimizes everything below them, and the top-level C++ is compiled at `-O1`.
+A rebuild recompiles only the C++ files that Verilator changed. Every bench is
+built with Verilator line and user coverage, and every run leaves its own data
+file, so `make coverage` only merges and reports the data of the last
+`make test`. Exclusions from the line and branch figures are listed
 with a reason in `dv/coverage_report/exclusions.tsv`, and units allowed without
 figures in `dv/coverage_report/misses.tsv`.
 
@@ -121,8 +125,11 @@ negative setup or hold slack at WC and BC as the target:
 Synthesis and layout figures per unit are in the implementation document,
 sections Results and Layout results. The mutant table is
 `dv/mutants/mutants.tsv`, with the equivalence proofs in `dv/mutants/proved.tsv`
-and the waivers in `dv/mutants/waived.tsv`. `make mutants` fails on any other
-survivor and on a third waiver. It does not rerun the proofs, which take
+and the waivers in `dv/mutants/waived.tsv`. Each mutant is applied to its own
+copy of the RTL. The mutants caught by one test run one after the other, and
+each takes over the bench build of the one before, so only the C++ of the
+mutated unit is recompiled. `make mutants` fails on any other survivor and on
+a third waiver. It does not rerun the proofs, which take
 minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 ## Known issues
