@@ -109,7 +109,7 @@ figures in `dv/coverage_report/misses.tsv`.
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 26 killed, 2 proved equivalent (eqy, SBY), 2 waived, none surviving | `make mutants`, `make mutant-proofs` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,388 of 3,396 lines (99.8%) and 4,061 of 4,094 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 12 of 12 hit, fewest `cp_reset_full_queue` (1) and `cp_t_plus_one_errors` (3) | `make coverage` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | two cores (`taskset`, `JOBS=2`, the suite before the overlapping-reset cases): 188 s lint, 304 s elab, 6,553 s test, 5 s coverage, 150 s formal, 2,430 s mutants, 160 min in all, over the limit (known issues); eight cores shared with two other jobs (load 10 to 26), the steps in two parallel chains: 484 s lint, 288 s elab, 2,375 s test, 2 s coverage, 64 s formal, 567 s mutants, every step passing, about 53 minutes along the longer chain | `bash .ci/run` steps (`make lint`, `elab`, `test`, `coverage`, `formal`, `mutants`) |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | two cores (`taskset`, `JOBS=2`, a fresh clone): 125 s lint, 154 s elab, 2,268 s test, 2 s coverage, 57 s formal, 592 s mutants, every step passing, 54 minutes in all with the 29 s of `make venv`; eight cores shared with two other jobs (load 10 to 26), the steps in two parallel chains, measured before the benches were built with only their ports public: 484 s lint, 288 s elab, 2,375 s test, 2 s coverage, 64 s formal, 567 s mutants, every step passing, about 53 minutes along the longer chain (known issues) | `bash .ci/run` steps (`make lint`, `elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit but `crs_hdr_dec` meets it, worst +259 ps (`crs_hdr_ctx`, one header context); `crs_chase` with its eight lanes linked +989 ps; `crs_hdr_dec` with its 16 contexts linked −292 ps on 2,818 endpoints (known issues); linked block (2,770,748 cells) −292 ps on the same endpoints and no other, paths through the four synchronized reset nets left to layout | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
@@ -216,15 +216,15 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   end is accepted either way.
 - Each Fano context reads H through two ports so that the wide read stays out
   of the move loop, which makes a context about 44% larger than with one port.
-- CI time misses its target. On two cores (`JOBS=2` under `taskset`, the
-  other six cores busy with synthesis and layout) the steps of `bash .ci/run`
-  took 160 minutes, against a limit of 120, and `make test` alone took 109
-  minutes. Its longest items are the header target words on the RTL
-  (21 minutes on one worker), the two top-level builds (21 and 17 minutes)
-  and the Chase and encoder unit benches at the large build (7 to 8 minutes
-  each). A CI machine with two cores would therefore not finish. The CI service
-  ran the previous version of the suite in 56 minutes, on a machine whose
-  core count is not known here.
-  On eight cores shared with other jobs, `make test` of this version took
-  40 minutes, so the aim of 30 minutes for the whole of `bash .ci/run` is
-  missed as well.
+- CI time is known on two cores only. In a fresh clone on two cores (`JOBS=2`
+  under `taskset`, the other six cores busy with synthesis, layout and other
+  test runs), the steps of `bash .ci/run` took 125 s (`make lint`), 154 s
+  (`make elab`), 2,268 s (`make test`), 2 s (`make coverage`), 57 s
+  (`make formal`) and 592 s (`make mutants`), 54 minutes in all, inside the
+  limit of 120. The longest items of `make test` are the large top-level build
+  (639 s), the Chase engine bench at the large build (409 s) and the small
+  top-level build (271 s). The Chase engine bench keeps every signal public,
+  because it watches internal strobes by name and skips a strobe that it
+  cannot see. The eight-core time of about 53 minutes was measured before the
+  benches were built with only their ports public and has not been measured
+  since, so the aim of 30 minutes on eight cores is not shown to be met.
