@@ -645,12 +645,12 @@ builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
      - 14,111
      - not reached
      - not reached
-     - −605 at the stop in clock tree synthesis
+     - −150 at the stop in clock tree synthesis
      - not reached
      - no
-     - 27
-     - 1.0
-     - clock port
+     - 13
+     - 0.9
+     - own flop
    * - ``crs_rx_out``
      - ``BEAT_SYMS`` 4
      - 12,276
@@ -687,23 +687,37 @@ detailed routing by the machine's out-of-memory killer (at 4.6 GB, while other
 jobs held most of the 24 GB), and the route step was restarted from the
 global routing result of that attempt.
 
-``crs_delay_buffer`` stopped in clock tree synthesis on hold, so it has no
-routed figure. Its ten macros set a die of 275 µm by 275 µm, and the clock
-tree that reaches every flop and macro across it has an insertion delay of
-about 670 ps at the flops and 720 ps at the macros (WC, after clock tree
-synthesis). The unit's inputs are constrained against the ideal clock with
-a minimum delay of 104 ps, so every input that is written straight into a
-macro or a flop misses hold by about the insertion delay. Before repair
-2,859 endpoints failed, with a worst slack of −730 ps, nearly all of them
-``wd_in`` pins of the macros. The repair stopped at the flow's buffer limit
-after 4,638 hold buffers with a worst slack of −605 ps, and the step ended
-with an error. Spacing the macro clock buffers closer (``CTS_BUF_DISTANCE``
-40 µm, tried on the placed design) made the worst hold slack worse
-(−756 ps), and a denser core only shortens the tree a little, because the
-macros alone cover 27,500 µm². A second attempt was therefore not made. The
-unit needs input constraints that include the clock latency of the flops
-that drive it in the block, which is a change of the constraints and not of
-the flow settings.
+``crs_delay_buffer`` stopped in clock tree synthesis on hold in both of its
+attempts, so it has no routed figure, and the table gives the second. Its ten
+macros set a die of 275 µm by 275 µm.
+
+The first attempt timed the ports against the clock port. The clock tree
+reached the flops at about 670 ps and the macros at about 720 ps (WC), so
+every input written straight into a macro or a flop missed hold by about the
+insertion delay. Before repair 2,859 endpoints failed, with a worst slack of
+−730 ps, nearly all of them ``wd_in`` pins of the macros. The repair stopped
+at the flow's buffer limit after 4,638 hold buffers at −605 ps, and the step
+ended with an error. Spacing the macro clock buffers closer
+(``CTS_BUF_DISTANCE`` 40 µm, tried on the placed design) made the worst hold
+slack worse (−756 ps).
+
+The second attempt timed the ports against the unit's first flop
+(``chase_read_s1``). Before repair 2,010 endpoints failed hold, with a worst
+slack of −176 ps at a ``wd_in`` pin of ``u_conf_ram``, and the repair again
+stopped at the buffer limit, after 4,634 hold buffers at −150 ps. The failing
+paths end at the write pins of the macros and start at inputs and at the
+unit's own flops alike, as a rebuild of the clock tree on the placed design of
+the run showed, so they come from the clock tree and not from the port
+constraints. Registered outputs also need hold buffers at BC, as in
+``crs_syndrome``. Clock tree synthesis gives the ten macros a tree of their
+own, two levels deep with an average wire of 476 µm from the last buffer to a
+macro clock pin, while the flops get five to six levels with 163 leaf buffers
+and an average sink wire of 187 µm. Over wires that long the macros see the
+clock at widely different times, and those that see it later than the flops
+that write them miss the 50 ps hold time of their write pins. The fix lies in
+the clock tree of the macros, a flow setting, and two attempts are the limit
+for a unit, so ``crs_delay_buffer`` is listed as a miss with the figures of
+its second attempt.
 
 ``crs_rx_out`` passes. Its core is 4,319 µm² at 44 % utilization, and clock
 tree synthesis closed 906 endpoints short of hold, nearly all behind inputs,
@@ -769,8 +783,8 @@ to pass under the current one.
    * - ``crs_soft_queue`` (38,694 cells, 2 macros)
      - not run for lack of time. It has no size parameter, because the queue
        depth is a package constant. Its two macros and 5,400 µm² of cells give
-       a die near 165 µm square at 40 % utilization, so the input hold
-       limit of ``crs_delay_buffer`` is likely to apply as well.
+       a die near 165 µm square at 40 % utilization, so the macro clock
+       tree that stopped ``crs_delay_buffer`` is likely to limit it as well.
    * - ``crs_bm`` (``PAR`` 8, ``ITER_PER_STAGE`` 4, 30,797 cells)
      - not run for lack of time. Its only size parameter, ``PAR``, is the
        code limit 2t, so the reduced build corrects at most 4 errors. The

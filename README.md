@@ -115,13 +115,14 @@ negative setup or hold slack at WC and BC as the target:
 | unit | parameters | cells after synthesis / routing | setup WC / BC | hold WC / BC | DRC | routed | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|
 | `crs_rx_front` | `BEAT_SYMS` 16 | 10,839 / 14,949 | +1,234 / +1,468 ps | +28 / +23 ps | 0 | yes | 104 min | 5.8 GB |
-| `crs_delay_buffer` | full size, 10 macros | 14,111 / not reached | not reached | −605 ps when clock tree synthesis stopped | not reached | no | 27 min | 1.0 GB |
+| `crs_delay_buffer` | full size, 10 macros | 14,111 / not reached | not reached | −150 ps when clock tree synthesis stopped (second attempt) | not reached | no | 13 min | 0.9 GB |
 | `crs_rx_out` | `BEAT_SYMS` 4 | 12,276 / 14,631 | +1,041 / +1,451 ps | +23 / +22 ps | 0 | yes | 99 min | 5.0 GB |
 | `crs_syndrome` | `BEAT_SYMS` 4 | 23,905 / 24,529 | +1,065 / +1,431 ps | +52 / +33 ps | 0 | yes | 103 min | 7.6 GB |
 
-These four runs timed the ports against the clock port. Layout now times them
-against one of the unit's own flops, because in the block the flops on the
-other side of a port share the unit's clock tree. Timed again that way
+The runs of `crs_rx_front`, `crs_rx_out` and `crs_syndrome` timed the ports
+against the clock port. Layout now times them against one of the unit's own
+flops, because in the block the flops on the other side of a port share the
+unit's clock tree. Timed again that way
 (`make -C syn pnr-recheck-crs_syndrome`), the `crs_syndrome` layout has setup
 +903 / +1,315 ps and hold +13 / −48 ps, with 378 registered outputs short of
 hold at BC, so it does not pass under the current constraints. The routed
@@ -137,21 +138,25 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 ## Known issues
 
-- Layout (`make pnr`) has passed for `crs_rx_front` at 16 symbols a beat
-  and for `crs_rx_out` and `crs_syndrome` at 4 symbols a beat, all three with
-  the ports timed against the clock port. Under the current constraints, which
+- Layout (`make pnr`) has passed for `crs_rx_front` at 16 symbols a beat and
+  for `crs_rx_out` and `crs_syndrome` at 4 symbols a beat, all three with the
+  ports timed against the clock port. Under the current constraints, which
   time the ports against one of the unit's own flops, the `crs_syndrome`
   layout misses hold at BC by up to 48 ps on 378 registered outputs, and the
-  other two have not been timed again. Each of the three therefore needs a
-  new run. `crs_delay_buffer` stopped in clock tree synthesis on hold under
-  the clock port reference, because its inputs were launched at the ideal
-  clock while the clock tree across its ten macros has about 700 ps of
-  insertion delay. The other units were not run for lack of time (a unit of
-  24,000 cells takes about 100 minutes on the shared machine). `crs_regs` and
-  `crs_hdr_ctx` have no size parameter that brings them near 30,000 cells,
-  and `crs_bm` reaches it only at t = 4 (30,797 cells), which is below the
-  block's code limit. `make pnr` fails until every unit of `PNR_UNITS`
-  passes, so the block is not signed off for release.
+  other two have not been timed again. Each of the three therefore needs a new
+  run. `crs_delay_buffer` stopped in clock tree synthesis on hold in both of
+  its attempts and is listed as a miss. In the first the ports were timed
+  against the clock port (−605 ps). In the second they were timed against its
+  own flop, and the failing paths ended at the write pins of the macros
+  whether they started at an input or at a flop of the unit (−176 ps before
+  repair, −150 ps when the repair reached the flow's buffer limit). The macros
+  get a clock tree of their own, two levels deep with wires of about 476 µm to
+  their clock pins, so the fix lies in that tree. The other units were not run
+  for lack of time (a unit of 24,000 cells takes about 100 minutes on the
+  shared machine). `crs_regs` and `crs_hdr_ctx` have no size parameter that
+  brings them near 30,000 cells, and `crs_bm` reaches it only at t = 4 (30,797
+  cells), which is below the block's code limit. `make pnr` fails until every
+  unit of `PNR_UNITS` passes, so the block is not signed off for release.
 - Neither gate-level check (`make gates`) has a result. The small build's
   netlist is built unit by unit and joined (2,112,931 cells with every
   instance counted, 999,264 of them in the 16 header contexts). Verilator
