@@ -712,12 +712,14 @@ constraints. Registered outputs also need hold buffers at BC, as in
 ``crs_syndrome``. Clock tree synthesis gives the ten macros a tree of their
 own, two levels deep with an average wire of 476 µm from the last buffer to a
 macro clock pin, while the flops get five to six levels with 163 leaf buffers
-and an average sink wire of 187 µm. Over wires that long the macros see the
-clock at widely different times, and those that see it later than the flops
-that write them miss the 50 ps hold time of their write pins. The fix lies in
-the clock tree of the macros, a flow setting, and two attempts are the limit
-for a unit, so ``crs_delay_buffer`` is listed as a miss with the figures of
-its second attempt.
+and an average sink wire of 187 µm. The macro placer puts the ten macros along
+the edges of the die and turns them so that the clock pins of nine of them lie
+on the top or the bottom edge of the die. Over wires that long the macros see
+the clock at widely different times, and those that see it later than the
+flops that write them miss the 50 ps hold time of their write pins. The fix
+lies in the placement of the macros and their clock tree, which are flow
+settings, and two attempts are the limit for a unit, so ``crs_delay_buffer``
+is listed as a miss with the figures of its second attempt.
 
 ``crs_rx_out`` passes. Its core is 4,319 µm² at 44 % utilization, and clock
 tree synthesis closed 906 endpoints short of hold, nearly all behind inputs,
