@@ -149,14 +149,16 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   against the clock port (−605 ps). In the second they were timed against its
   own flop, and the failing paths ended at the write pins of the macros
   whether they started at an input or at a flop of the unit (−176 ps before
-  repair, −150 ps when the repair reached the flow's buffer limit). The macros
-  get a clock tree of their own, two levels deep with wires of about 476 µm to
-  their clock pins, so the fix lies in that tree. The other units were not run
-  for lack of time (a unit of 24,000 cells takes about 100 minutes on the
-  shared machine). `crs_regs` and `crs_hdr_ctx` have no size parameter that
-  brings them near 30,000 cells, and `crs_bm` reaches it only at t = 4 (30,797
-  cells), which is below the block's code limit. `make pnr` fails until every
-  unit of `PNR_UNITS` passes, so the block is not signed off for release.
+  repair, −150 ps when the repair reached the flow's buffer limit). The macro
+  placer turns nine of the ten macros so that their clock pins lie on the top
+  or bottom edge of the die, and the macros' own clock tree reaches them over
+  wires of about 476 µm, so the fix lies in the placement of the macros and
+  their clock tree. The other units were not run for lack of time (a unit of
+  24,000 cells takes about 100 minutes on the shared machine). `crs_regs` and
+  `crs_hdr_ctx` have no size parameter that brings them near 30,000 cells, and
+  `crs_bm` reaches it only at t = 4 (30,797 cells), which is below the block's
+  code limit. `make pnr` fails until every unit of `PNR_UNITS` passes, so the
+  block is not signed off for release.
 - Neither gate-level check (`make gates`) has a result. The small build's
   netlist is built unit by unit and joined (2,112,931 cells with every
   instance counted, 999,264 of them in the 16 header contexts). Verilator
