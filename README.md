@@ -109,11 +109,11 @@ Every bench starts from Verilator's random initial state with seed 1, and
 | header RTL against the model on target words | a few hundred | 250 of 250 | `make test` (`test_top_header.py`) |
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
-| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 112 s with four jobs on a shared machine | `make formal` |
+| formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 25 s with eight jobs | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 26 killed, 2 proved equivalent (eqy, SBY), 2 waived, none surviving | `make mutants`, `make mutant-proofs` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,388 of 3,396 lines (99.8%) and 4,061 of 4,094 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 3,393 of 3,401 lines (99.8%) and 4,067 of 4,101 branches (99.2%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches; `crs_rsfec_top` has no instrumented line (listed) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 12 of 12 hit, fewest `cp_reset_full_queue` (1) and `cp_t_plus_one_errors` (3) | `make coverage` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | two cores (`taskset`, `JOBS=2`, a fresh clone): 125 s lint, 154 s elab, 2,268 s test, 2 s coverage, 57 s formal, 592 s mutants, every step passing, 54 minutes in all with the 29 s of `make venv`; eight cores shared with two other jobs (load 10 to 26), the steps in two parallel chains, measured before the benches were built with only their ports public: 484 s lint, 288 s elab, 2,375 s test, 2 s coverage, 64 s formal, 567 s mutants, every step passing, about 53 minutes along the longer chain (known issues) | `bash .ci/run` steps (`make lint`, `elab`, `test`, `coverage`, `formal`, `mutants`) |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout run, a fresh clone with `CI=true` and an empty `HOME`: 18 s `make venv`, 104 s lint, 125 s elab, 807 s test (247 passed), 3 s coverage, 25 s formal, 199 s mutants, 1,281 s (21 minutes) in all; two cores (`taskset`, `JOBS=2`, a fresh clone, the suite before the soak, bank-edge, handover and transmit-reset cases were added): 125 s lint, 154 s elab, 2,268 s test, 2 s coverage, 57 s formal, 592 s mutants, 54 minutes in all | `bash .ci/run` steps (`make lint`, `elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +46 ps (`crs_hdr_dec` with its 16 contexts linked, the extension grant); `crs_regs` +456 ps, `crs_hdr_ctx` alone +501 ps, `crs_chase` with its eight lanes linked +989 ps; linked block (2,773,809 cells, 17 macros) +46 ps on the same path, paths through the four synchronized reset nets left to layout | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
@@ -219,15 +219,9 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   end is accepted either way.
 - Each Fano context reads H through two ports so that the wide read stays out
   of the move loop, which makes a context about 44% larger than with one port.
-- CI time is known on two cores only. In a fresh clone on two cores (`JOBS=2`
-  under `taskset`, the other six cores busy with synthesis, layout and other
-  test runs), the steps of `bash .ci/run` took 125 s (`make lint`), 154 s
-  (`make elab`), 2,268 s (`make test`), 2 s (`make coverage`), 57 s
-  (`make formal`) and 592 s (`make mutants`), 54 minutes in all, inside the
-  limit of 120. The longest items of `make test` are the large top-level build
-  (639 s), the Chase engine bench at the large build (409 s) and the small
-  top-level build (271 s). The Chase engine bench keeps every signal public,
-  because it watches internal strobes by name and skips a strobe that it
-  cannot see. The eight-core time of about 53 minutes was measured before the
-  benches were built with only their ports public and has not been measured
-  since, so the aim of 30 minutes on eight cores is not shown to be met.
+- The two-core CI time (54 minutes) was measured on the suite before the
+  random soak and the cases of the bank in-use edge, the reset-profile
+  handover and the transmit-side resets were added, and the suite as it
+  stands was timed on eight cores only (21 minutes). The Chase engine bench keeps every signal public, because it watches
+  internal strobes by name, and is the longest unit bench (302 s at the large
+  build on eight cores).
