@@ -222,6 +222,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 - The two-core CI time (54 minutes) was measured on the suite before the
   random soak and the cases of the bank in-use edge, the reset-profile
   handover and the transmit-side resets were added, and the suite as it
-  stands was timed on eight cores only (21 minutes). The Chase engine bench keeps every signal public, because it watches
+  stands was timed on eight cores only (21 minutes). The eleven cases added
+  since took 104 s of simulated run time in all in that run (cocotb's own
+  times), so they add minutes, not tens of minutes, on two cores. The Chase engine bench keeps every signal public, because it watches
   internal strobes by name, and is the longest unit bench (302 s at the large
   build on eight cores).
