@@ -7,6 +7,11 @@ Chase engine, decodes short header codes bit by bit with a sequential (Fano)
 search, and releases every beat exactly 1,024 cycles after it arrived. Code
 profiles are switched under traffic through APB4.
 
+This is version 1.0. It has every feature of the requirements and no known
+data corruption or hang. Its sign-off is not complete: layout (`make pnr`)
+has passed for three units only, and neither gate-level check has a result
+(see Known issues).
+
 ```text
                  +--------------+   rows    +------------------+          +------------+
  s_axis_rx ----->| crs_rx_front |---------->| crs_delay_buffer |--------->| crs_rx_out |-----> m_axis_rx
