@@ -9,8 +9,8 @@ profiles are switched under traffic through APB4.
 
 This is version 1.0. It has every feature of the requirements and no known
 data corruption or hang. Its sign-off is not complete: layout (`make pnr`)
-has passed for three units only, and neither gate-level check has a result
-(see Known issues).
+has passed for three units, under port constraints that have since been
+tightened, and neither gate-level check has a result (see Known issues).
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
