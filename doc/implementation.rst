@@ -545,6 +545,12 @@ Layout settings
    * - ``PLACE_DENSITY``
      - 0.60 (platform default)
      - stated in the configuration so that a change is deliberate
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - hold is repaired in clock tree synthesis and global routing on
+       estimated parasitics, and the parasitics extracted after detailed
+       routing took up to 3.4 ps off the hold slack of ``crs_bm`` (first
+       attempt), so the repair overfixes
    * - ``NUM_CORES``
      - 3 (``PNR_CORES``)
      - the runs share the machine with other jobs
@@ -673,11 +679,23 @@ builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
      - 103
      - 7.6
      - clock port
+   * - ``crs_bm`` (first attempt)
+     - ``PAR`` 8, ``ITER_PER_STAGE`` 4
+     - 30,797
+     - 31,149
+     - +807 / +1,275
+     - +92 / −3
+     - 0
+     - yes
+     - 53
+     - 8.6
+     - own flop
 
 The parameters not listed are those of the large build (``GF_M`` 10,
-``N_MAX`` 1023 and the defaults). The three runs that reached the end have no
-failing endpoint in setup, hold, recovery or removal at either corner under
-the constraints that they were laid out with.
+``N_MAX`` 1023 and the defaults). The runs of ``crs_rx_front``, ``crs_rx_out``
+and ``crs_syndrome`` have no failing endpoint in setup, hold, recovery or
+removal at either corner under the constraints that they were laid out with.
+``crs_bm`` fails hold at BC on 51 endpoints, described below.
 
 The worst setup path of ``crs_rx_front`` runs from ``accept_s2`` to
 ``conf_s3[24]`` at the WC corner. Its worst hold path runs from
@@ -770,6 +788,23 @@ reference flop of ``crs_syndrome`` (``acc_s3[0]``) sees the clock 181 to
 therefore passes only under the earlier constraint and must be laid out again
 to pass under the current one.
 
+``crs_bm`` was the first unit laid out with the ports timed against its own
+flop (``g_stage[0].busy``). Its only size parameter, ``PAR``, is the code
+limit 2t, so the reduced build corrects at most 4 errors. The three stages and
+the iteration path are kept, and the Omega evaluator takes four products a
+cycle instead of two, so its path is longer than in the block. The first
+attempt routed with no DRC violation and met setup at both corners, with the
+worst path from ``g_stage[0].state[218]`` to ``g_stage[0].state[247]`` at WC
+(+807 ps). It missed hold at BC on 51 endpoints by up to 3.4 ps, and the five
+worst of them are registered outputs (``out_lambda_q[9]`` the worst). Clock
+tree synthesis placed 501 hold buffers and global routing one more, each
+repair stopping at zero slack on estimated parasitics, and the parasitics
+extracted after detailed routing took the last few ps off these paths. The
+second attempt therefore runs with a hold margin of 20 ps
+(``HOLD_SLACK_MARGIN``, section Layout settings). The core of the first
+attempt is 9,717 µm² at 40 % utilization. Recovery has at least +1,601 ps and
+removal at least +89 ps, both from ``rst_n``.
+
 .. list-table:: Units not laid out
    :header-rows: 1
 
@@ -787,13 +822,6 @@ to pass under the current one.
        depth is a package constant. Its two macros and 5,400 µm² of cells give
        a die near 165 µm square at 40 % utilization, so the macro clock
        tree that stopped ``crs_delay_buffer`` is likely to limit it as well.
-   * - ``crs_bm`` (``PAR`` 8, ``ITER_PER_STAGE`` 4, 30,797 cells)
-     - not run for lack of time. Its only size parameter, ``PAR``, is the
-       code limit 2t, so the reduced build corrects at most 4 errors. The
-       three stages and the iteration path are kept, and the Omega evaluator
-       takes four products a cycle instead of two, so its path is longer than
-       in the block. The cell count is from the flow's ``synth`` target at
-       these parameters.
    * - ``crs_regs`` (142,254 cells)
      - the two H banks (18,432 flops, each driving an output port) are set by
        package constants, and ``BEAT_SYMS``, ``N_MAX`` and ``ETA_MAX`` only

@@ -6,7 +6,7 @@ UNITS ?= $(BLOCK_UNITS)
 NUM_CORES ?= 4
 
 # layout, the units that have been run
-PNR_UNITS ?= crs_rx_front crs_delay_buffer crs_rx_out crs_syndrome
+PNR_UNITS ?= crs_rx_front crs_delay_buffer crs_rx_out crs_syndrome crs_bm
 PNR_CORES ?= 3
 PNR_TOPS = $(sort $(PNR_UNITS) $(BLOCK_UNITS) $(LEAF_UNITS))
 WORK_HOME ?= $(abspath $(CURDIR)/../build/syn)

@@ -129,6 +129,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# Hold is repaired on estimated parasitics before detailed routing, and the
+# extracted ones can take a few ps off a short path, so the repair overfixes.
+export HOLD_SLACK_MARGIN ?= 20
+
 # The platform adder map is cleared because it instantiates half-adder
 # cells that the platform lists as dont_use.
 export ADDER_MAP_FILE :=
