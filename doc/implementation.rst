@@ -793,9 +793,9 @@ worst path from ``g_stage[0].state[218]`` to ``g_stage[0].state[247]`` at WC
 worst of them are registered outputs (``out_lambda_q[9]`` the worst). Clock
 tree synthesis placed 501 hold buffers and global routing one more, each
 repair stopping at zero slack on estimated parasitics, and the parasitics
-extracted after detailed routing took the last few ps off these paths. The
-second attempt therefore runs with a hold margin of 20 ps
-(``HOLD_SLACK_MARGIN``, section Layout settings). The core of the first
+extracted after detailed routing took the last few ps off these paths. A
+second attempt with a hold margin of 20 ps (``HOLD_SLACK_MARGIN``, section
+Layout settings) was started, and its result is not recorded here. The core of the first
 attempt is 9,717 µm² at 40 % utilization. Recovery has at least +1,601 ps and
 removal at least +89 ps, both from ``rst_n``.
 

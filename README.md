@@ -173,8 +173,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   their clock tree. `crs_bm`, the first unit laid out under the current
   constraints, routed cleanly and met setup but missed hold at BC by up to 3.4
   ps on 51 endpoints, because the hold repair stopped at zero slack on
-  estimated parasitics, and it is being laid out again with a hold margin of
-  20 ps. The other units were not run for lack of time (a unit of 24,000 cells
+  estimated parasitics. A second run with a hold repair margin of 20 ps was
+  started, and its result is not recorded here. The other units were not run for lack of time (a unit of 24,000 cells
   takes about 100 minutes on the shared machine). `crs_regs` and `crs_hdr_ctx`
   have no size parameter that brings them near 30,000 cells, and `crs_bm`
   reaches it only at t = 4 (30,797 cells), which is below the block's code
