@@ -180,3 +180,16 @@ that was taken, and the test or run that now covers it.
      - ``test_top.py::test_large_presetn_ready_count`` (four pulses with the
        block idle, the edge counted exactly) and
        ``test_small_presetn_pready``
+   * - A ``STATUS`` read at the edge of an adoption, or two edges after a
+       transmit commit, showed the profile still pending or not yet
+       committed, because the specification did not say at which edge a read
+       samples the datapaths' state.
+     - low
+     - A read that completes at edge r shows the adoptions and receive commits
+       of edge r − 2 and earlier and the transmit commits of edge r − 3 and
+       earlier, and an adoption at a codeword end takes place at the edge
+       after its last symbol.
+     - ``test_top.py::test_large_profile_tx_message_end``,
+       ``test_large_profile_tx_status_after_end``,
+       ``test_small_profile_latency``, ``test_model.py``
+       (``test_status_commit_edges``)
