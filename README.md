@@ -174,12 +174,13 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   constraints, routed cleanly and met setup but missed hold at BC by up to 3.4
   ps on 51 endpoints, because the hold repair stopped at zero slack on
   estimated parasitics. A second run with a hold repair margin of 20 ps was
-  started, and its result is not recorded here. The other units were not run for lack of time (a unit of 24,000 cells
-  takes about 100 minutes on the shared machine). `crs_regs` and `crs_hdr_ctx`
+  started, and its result is not recorded here. The other units were not run
+  for lack of time (a unit of 24,000 cells takes about 100 minutes on the
+  shared machine). `crs_regs` and `crs_hdr_ctx`
   have no size parameter that brings them near 30,000 cells, and `crs_bm`
   reaches it only at t = 4 (30,797 cells), which is below the block's code
-  limit. `make pnr` fails until every unit of `PNR_UNITS` passes, so the block
-  is not signed off for release.
+  limit. `make pnr` fails until every unit of `PNR_UNITS` passes, so the
+  layout sign-off of version 1.0 is incomplete.
 - Neither gate-level check (`make gates`) has a result. The small build's
   netlist is built unit by unit and joined (2,112,931 cells with every
   instance counted, 999,264 of them in the 16 header contexts). Verilator
