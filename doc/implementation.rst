@@ -690,12 +690,24 @@ builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
      - 53
      - 8.6
      - own flop
+   * - ``crs_bm`` (second attempt)
+     - ``PAR`` 8, ``ITER_PER_STAGE`` 4
+     - 30,797
+     - 31,636
+     - +782 / +1,280
+     - +90 / +11
+     - 0
+     - yes
+     - 42
+     - 8.6
+     - own flop
 
 The parameters not listed are those of the large build (``GF_M`` 10,
 ``N_MAX`` 1023 and the defaults). The runs of ``crs_rx_front``, ``crs_rx_out``
 and ``crs_syndrome`` have no failing endpoint in setup, hold, recovery or
 removal at either corner under the constraints that they were laid out with.
-``crs_bm`` fails hold at BC on 51 endpoints, described below.
+The second attempt of ``crs_bm`` has none under the current constraints, and
+its first attempt failed hold at BC on 51 endpoints, described below.
 
 The worst setup path of ``crs_rx_front`` runs from ``accept_s2`` to
 ``conf_s3[24]`` at the WC corner. Its worst hold path runs from
@@ -800,10 +812,13 @@ worst of them are registered outputs (``out_lambda_q[9]`` the worst). Clock
 tree synthesis placed 501 hold buffers and global routing one more, each
 repair stopping at zero slack on estimated parasitics, and the parasitics
 extracted after detailed routing took the last few ps off these paths. The
-second attempt therefore runs with a hold margin of 20 ps
-(``HOLD_SLACK_MARGIN``, section Layout settings). The core of the first
-attempt is 9,717 µm² at 40 % utilization. Recovery has at least +1,601 ps and
-removal at least +89 ps, both from ``rst_n``.
+second attempt therefore ran with a hold margin of 20 ps
+(``HOLD_SLACK_MARGIN``, section Layout settings) and passes. Clock tree
+synthesis placed 507 hold buffers and global routing three more, and the worst
+hold path at BC runs from ``out_ctx_q[21]`` to its output (+11 ps). The worst
+setup path is the same as in the first attempt (+782 ps at WC). The core is
+9,717 µm² at 41 % utilization. Recovery has at least +1,599 ps and removal at
+least +87 ps, both from ``rst_n``.
 
 .. list-table:: Units not laid out
    :header-rows: 1

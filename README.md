@@ -119,6 +119,7 @@ negative setup or hold slack at WC and BC as the target:
 | `crs_rx_out` | `BEAT_SYMS` 4 | 12,276 / 14,631 | +1,041 / +1,451 ps | +23 / +22 ps | 0 | yes | 99 min | 5.0 GB |
 | `crs_syndrome` | `BEAT_SYMS` 4 | 23,905 / 24,529 | +1,065 / +1,431 ps | +52 / +33 ps | 0 | yes | 103 min | 7.6 GB |
 | `crs_bm` (first attempt) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | 30,797 / 31,149 | +807 / +1,275 ps | +92 / −3 ps (51 endpoints at BC) | 0 | yes | 53 min | 8.6 GB |
+| `crs_bm` (second attempt) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | 30,797 / 31,636 | +782 / +1,280 ps | +90 / +11 ps | 0 | yes | 42 min | 8.6 GB |
 
 The runs of `crs_rx_front`, `crs_rx_out` and `crs_syndrome` timed the ports
 against the clock port. Layout now times them against one of the unit's own
@@ -141,29 +142,28 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 - Layout (`make pnr`) has passed for `crs_rx_front` at 16 symbols a beat and
   for `crs_rx_out` and `crs_syndrome` at 4 symbols a beat, all three with the
-  ports timed against the clock port. Under the current constraints, which
-  time the ports against one of the unit's own flops, the `crs_syndrome`
-  layout misses hold at BC by up to 48 ps on 378 registered outputs, and the
-  other two have not been timed again. Each of the three therefore needs a new
-  run. `crs_delay_buffer` stopped in clock tree synthesis on hold in both of
-  its attempts and is listed as a miss. In the first the ports were timed
-  against the clock port (−605 ps). In the second they were timed against its
-  own flop, and the failing paths ended at the write pins of the macros
-  whether they started at an input or at a flop of the unit (−176 ps before
-  repair, −150 ps when the repair reached the flow's buffer limit). The macro
-  placer turns nine of the ten macros so that their clock pins lie on the top
-  or bottom edge of the die, and the macros' own clock tree reaches them over
-  wires of about 476 µm, so the fix lies in the placement of the macros and
-  their clock tree. `crs_bm`, the first unit laid out under the current
-  constraints, routed cleanly and met setup but missed hold at BC by up to 3.4
-  ps on 51 endpoints, because the hold repair stopped at zero slack on
-  estimated parasitics, and it is being laid out again with a hold margin of
-  20 ps. The other units were not run for lack of time (a unit of 24,000 cells
-  takes about 100 minutes on the shared machine). `crs_regs` and `crs_hdr_ctx`
-  have no size parameter that brings them near 30,000 cells, and `crs_bm`
-  reaches it only at t = 4 (30,797 cells), which is below the block's code
-  limit. `make pnr` fails until every unit of `PNR_UNITS` passes, so the block
-  is not signed off for release.
+  ports timed against the clock port, and for `crs_bm` at t = 4. Under the
+  current constraints, which time the ports against one of the unit's own
+  flops, the `crs_syndrome` layout misses hold at BC by up to 48 ps on 378
+  registered outputs, and the other two have not been timed again. Each of the
+  three therefore needs a new run. `crs_delay_buffer` stopped in clock tree
+  synthesis on hold in both of its attempts and is listed as a miss. In the
+  first the ports were timed against the clock port (−605 ps). In the second
+  they were timed against its own flop, and the failing paths ended at the
+  write pins of the macros whether they started at an input or at a flop of
+  the unit (−176 ps before repair, −150 ps when the repair reached the flow's
+  buffer limit). The macro placer turns nine of the ten macros so that their
+  clock pins lie on the top or bottom edge of the die, and the macros' own
+  clock tree reaches them over wires of about 476 µm, so the fix lies in the
+  placement of the macros and their clock tree. `crs_bm` at t = 4 is the only
+  unit that passes under the current constraints, on its second attempt, after
+  the first missed hold at BC by up to 3.4 ps on 51 endpoints and hold repair
+  was given a margin of 20 ps. The other units were not run for lack of time
+  (a unit of 24,000 cells takes about 100 minutes on the shared machine).
+  `crs_regs` and `crs_hdr_ctx` have no size parameter that brings them near
+  30,000 cells, and `crs_bm` reaches it only at t = 4 (30,797 cells), which is
+  below the block's code limit. `make pnr` fails until every unit of
+  `PNR_UNITS` passes, so the block is not signed off for release.
 - Neither gate-level check (`make gates`) has a result. The small build's
   netlist is built unit by unit and joined (2,112,931 cells with every
   instance counted, 999,264 of them in the 16 header contexts). Verilator
