@@ -26,15 +26,23 @@ WAIVED = HERE / "waived.tsv"
 PROVED = HERE / "proved.tsv"
 WAIVERS_MAX = 2
 
-# rough seconds of one mutant's run on two cores, to start the longest tests first
-GROUP_COST = {
-    "dv/units/chase/test_chase_engine.py::test_chase[small]": 210,
-    "dv/units/encoder/test_encoder.py::test_encoder[small]": 120,
-    "dv/units/chien_forney/test_chien_forney_small.py": 85,
-    "dv/units/bm/test_bm_small.py": 70,
-    "dv/units/delay_buffer/test_delay_buffer.py::test_delay_buffer[small_shortest]": 25,
+# rough seconds of the first mutant of a test, which builds the bench, and of each later one,
+# so that the longest groups start first
+TEST_COST = {
+    "dv/units/chase/test_chase_engine.py::test_chase[small]": (325, 115),
+    "dv/units/encoder/test_encoder.py::test_encoder[small]": (136, 55),
+    "dv/units/hdr_dec/test_hdr_dec.py::test_hdr_dec[small]": (174, 35),
+    "dv/units/syndrome/test_syndrome_small.py": (123, 46),
+    "dv/units/chien_forney/test_chien_forney_small.py": (107, 50),
+    "dv/units/bm/test_bm_small.py": (77, 40),
+    "dv/units/hdr_dec/test_hdr_dec.py::test_hdr_ctx": (52, 38),
+    "dv/units/rx_front/test_rx_front.py::test_rx_front[small]": (35, 27),
+    "dv/units/soft_queue/test_soft_queue.py::test_soft_queue[behavioural]": (35, 23),
+    "dv/units/regs/test_regs.py::test_regs[small]": (34, 30),
+    "dv/units/rx_out/test_rx_out.py::test_rx_out[small]": (29, 16),
+    "dv/units/delay_buffer/test_delay_buffer.py::test_delay_buffer[small_shortest]": (29, 20),
 }
-DEFAULT_COST = 60
+DEFAULT_COST = (60, 30)
 
 
 def rows():
@@ -143,7 +151,9 @@ def main():
 
     # largest groups first, so that the workers finish together
     def cost(group):
-        return sum(GROUP_COST.get(row["test"], DEFAULT_COST) for row in group)
+        first, later = TEST_COST.get(group[0]["test"], DEFAULT_COST)
+        runs = [row for row in group if row["id"] not in proved]
+        return first + later * (len(runs) - 1) if runs else 0
 
     order = sorted(groups.values(), key=cost, reverse=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
