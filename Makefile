@@ -39,11 +39,13 @@ $(filter lint-slang-%,$(LINT_STEPS)): lint-slang-%:
 elab:
 	$(MAKE) --no-print-directory -j $(JOBS) elab-large elab-small
 
+# read_slang hands over a flat netlist, and check runs before any clean-up, so that
+# logic without a load is checked as well
 elab-large elab-small: elab-%:
 	mkdir -p build/elab
 	yosys -q -l build/elab/$*.log -p "read_slang --top $(TOP) -f $(RTL_F) \
 	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS)); \
-	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+	  hierarchy -check -top $(TOP); proc -noopt; flatten; \
 	  check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
