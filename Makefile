@@ -28,8 +28,10 @@ lint:
 
 lint-large lint-small: lint-%: lint-verilator-% lint-slang-%
 
+# -fno-dfg saves about a quarter of the lint time. The data-flow optimizer only simplifies
+# logic, and without it no loop is broken, so a warning can appear but none can vanish.
 $(filter lint-verilator-%,$(LINT_STEPS)): lint-verilator-%:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_F) \
+	verilator --lint-only -Wall -fno-dfg --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_F) \
 	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS))
 
 $(filter lint-slang-%,$(LINT_STEPS)): lint-slang-%:
