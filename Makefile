@@ -12,8 +12,10 @@ LARGE_PARAMS := GF_M=10 BEAT_SYMS=48 N_MAX=1023 ETA_MAX=5 GF_POLY=1033 FCR=1 RES
 SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=223
 
 LINT_STEPS := $(foreach tool,verilator slang,$(foreach build,large small,lint-$(tool)-$(build)))
+# the lint and elab steps of both builds, longest first
+STATIC_STEPS := elab-large lint-verilator-large elab-small lint-verilator-small lint-slang-large lint-slang-small
 
-.PHONY: all lint lint-large lint-small $(LINT_STEPS) test coverage formal elab elab-large elab-small \
+.PHONY: all lint lint-large lint-small $(LINT_STEPS) test coverage formal elab elab-large elab-small lint-elab \
   header-target mutants mutant-proofs synth pnr \
   gates gates-netlist gates-reset gates-test venv clean
 
@@ -40,6 +42,9 @@ $(filter lint-slang-%,$(LINT_STEPS)): lint-slang-%:
 
 elab:
 	$(MAKE) --no-print-directory -j $(JOBS) elab-large elab-small
+
+lint-elab:
+	$(MAKE) --no-print-directory -j $(JOBS) $(STATIC_STEPS)
 
 # read_slang hands over a flat netlist, and check runs before any clean-up, so that
 # logic without a load is checked as well

@@ -77,11 +77,13 @@ Formal harnesses and their SymbiYosys tasks are kept in `formal/`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 pinned Python packages of `dv/requirements.txt` into `build/venv` and runs
-`make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
-`make mutants`. The EDA tools (Verilator 5.052, slang, Yosys with slang,
-SymbiYosys with Yices and Bitwuzla, Verible) are expected on PATH. `JOBS` sets
-the number of parallel jobs of every target and defaults to the number of
-cores.
+`make lint-elab`, `make test`, `make coverage`, `make formal` and
+`make mutants`. `make lint-elab` runs the steps of `make lint` and `make elab` in
+one pool of `JOBS`, longest first, because the large build's elaboration alone
+takes about as long as all of the lint steps. The EDA tools (Verilator 5.052,
+slang, Yosys with slang, SymbiYosys with Yices and Bitwuzla, Verible) are
+expected on PATH. `JOBS` sets the number of parallel jobs of every target and
+defaults to the number of cores.
 
 Each bench is built once per parameter set and shared by all tests that use
 it. The two top-level builds (large and small) are made first, each beside a
@@ -103,7 +105,8 @@ Every bench starts from Verilator's random initial state with seed 1, and
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/verilator.vlt` |
-| `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net, checking the netlist before any clean-up so that logic without a load is checked too |
+| `make lint-elab` | the steps of `make lint` and `make elab` together |
 | `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on and coverage collected |
 | `make coverage` | merges the coverage of the last `make test` and reports lines and branches per unit of the shipped RTL and the hits of every cover point of the bound checkers; fails on an unhit cover point and on a unit under 90% of lines or branches that is not a listed miss |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes, `JOBS` at a time, failing on any failed or undecided proof not listed in `formal/known_failures` |
