@@ -16,6 +16,7 @@ RTL_ROOT = Path(os.environ.get("CRS_RTL_ROOT", ROOT))
 BUILD = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build" / "sim"))
 COVERAGE = os.environ.get("CRS_COVERAGE", "1") != "0"
 COVERAGE_DATA = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build")) / "coverage" / "data"
+OBJECT_CACHE = ROOT / "build" / "objcache"
 
 # the seed of Verilator's random initial state, which leaves the stimulus seeds alone
 SIM_SEED = os.environ.get("CRS_SIM_SEED")
@@ -43,6 +44,9 @@ class BenchVerilator(Verilator):
         if self.opt_fast:
             # the set-up code stays unoptimized, its largest functions take minutes at -O1
             make = make + [f"OPT_FAST={self.opt_fast}"]
+        # the run-time library is compiled once and copied into the other benches
+        objcache = Path(__file__).with_name("objcache.py")
+        make = make + [f"OBJCACHE={sys.executable} -S {objcache} {OBJECT_CACHE}"]
         keep_times = [sys.executable, str(Path(__file__).with_name("keep_times.py")), str(self.build_dir)]
         return [verilate, keep_times, make]
 
