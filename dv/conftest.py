@@ -1,23 +1,33 @@
+import os
 from pathlib import Path
 
 TESTS = Path(__file__).resolve().parent / "tests"
 
 # seconds of the longest items on one of two workers, so that they start first
 SECONDS = {
-    "test_top.py::test_build[large]": 730,
-    "test_top.py::test_build[small]": 380,
-    "test_chase_engine.py::test_chase[large]": 510,
-    "test_chase_engine.py::test_chase[small]": 210,
-    "test_chase_engine.py::test_chase[small_alt]": 200,
-    "test_encoder.py::test_encoder[large]": 170,
-    "test_chien_forney_large.py::test_chien_forney_large": 150,
-    "test_top_header.py::test_large_target_words": 120,
-    "test_encoder.py::test_encoder[small]": 120,
-    "test_encoder.py::test_encoder[other_poly]": 110,
+    "test_top.py::test_build[large]": 1570,
+    "test_chase_engine.py::test_chase[large]": 1050,
+    "test_top.py::test_build[small]": 750,
+    "test_top_header.py::test_large_target_words": 560,
+    "test_chien_forney_large.py::test_chien_forney_large": 415,
+    "test_chase_engine.py::test_chase[small]": 390,
+    "test_encoder.py::test_encoder[large]": 370,
+    "test_encoder.py::test_encoder[other_poly]": 280,
+    "test_syndrome_large.py::test_syndrome_large": 225,
+    "test_chase_engine.py::test_chase[small_alt]": 220,
+    "test_hdr_dec.py::test_hdr_dec[large]": 220,
+    "test_syndrome_other_poly.py::test_syndrome_other_poly": 200,
+    "test_lrs_select.py::test_lrs_select[small]": 175,
+    "test_encoder.py::test_encoder[small]": 155,
+    "test_hdr_dec.py::test_hdr_dec[small]": 150,
+    "test_lrs_select.py::test_lrs_select[large]": 150,
+    "test_hdr_dec.py::test_hdr_dec[deadline]": 140,
+    "test_syndrome_small.py::test_syndrome_small": 130,
+    "test_chien_forney_small_alt.py::test_chien_forney_small_alt": 125,
+    "test_bm_small.py::test_bm_small": 125,
     "test_top_header.py::test_small_busy_edge": 90,
     "test_chien_forney_small.py::test_chien_forney_small": 85,
     "test_top_header.py::test_large_busy_edge": 75,
-    "test_bm_small.py::test_bm_small": 70,
     "test_bm_other_poly.py::test_bm_other_poly": 70,
     "test_top_chase.py::test_large_corners": 60,
     "test_bm_large.py::test_bm_large": 60,
@@ -26,24 +36,72 @@ SECONDS = {
 }
 
 
-def pytest_collection_modifyitems(items):
-    # The top-level builds go first and the rest longest first. xdist hands each worker two items
-    # at the start, so each build is paired with a long unit item, and the shorter build gets the
-    # longer partner, so that no worker waits for a build that the other worker holds.
-    def seconds(item):
-        # an unlisted unit bench builds its own bench, so it is placed ahead of the short items
-        default = 40 if "units" in item.path.parts else 0
-        return SECONDS.get(f"{item.path.name}::{item.name}", default)
+def seconds(item):
+    # an unlisted unit bench builds its own bench, so it is placed ahead of the short items
+    if "units" in item.path.parts:
+        default = 40
+    elif item.path.parent == TESTS:
+        default = 20
+    else:
+        default = 0
+    return SECONDS.get(f"{item.path.name}::{item.name}", default)
 
-    builds = [item for item in items if item.path.parent == TESTS and item.name.startswith("test_build")]
-    builds.sort(key=seconds, reverse=True)
-    rest = sorted((item for item in items if item not in builds), key=seconds, reverse=True)
-    partners = [item for item in rest if item.path.parent != TESTS][:len(builds)]
-    rest = [item for item in rest if item not in partners]
-    partners.reverse()
-    paired = []
-    for index, build in enumerate(builds):
-        paired.append(build)
-        if index < len(partners):
-            paired.append(partners[index])
-    items[:] = paired + rest
+
+def pytest_collection_modifyitems(items):
+    # xdist hands each worker two items at the start and one more whenever an item ends, so
+    # the order is planned by playing that out. The top-level builds start first, and every
+    # later slot takes the longest item whose top-level build is done by then, so that no
+    # worker waits on the lock of a build that another worker holds.
+    workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+    builds = {}
+    for item in items:
+        if item.path.parent == TESTS and item.name.startswith("test_build["):
+            builds[item.name[len("test_build["):-1]] = item
+
+    def build_of(item):
+        if item.path.parent != TESTS or item in builds.values():
+            return None
+        return builds.get(item.name.split("_")[1])
+
+    pending = sorted((item for item in items if item not in builds.values()), key=seconds,
+                     reverse=True)
+    waiting = sorted(builds.values(), key=seconds, reverse=True)
+    queues = [[] for _ in range(workers)]
+    finish = {}
+    order = []
+
+    def place(worker, item):
+        start = queues[worker][-1] if queues[worker] else 0
+        if build_of(item) is not None:
+            start = max(start, finish[build_of(item)])
+        finish[item] = start + seconds(item)
+        queues[worker].append(finish[item])
+        order.append(item)
+
+    def choose(start):
+        for item in pending:
+            if build_of(item) is None or finish[build_of(item)] <= start:
+                return item
+        return min(pending, key=lambda item: finish[build_of(item)])
+
+    def take(worker, builds_first=True):
+        start = queues[worker][-1] if queues[worker] else 0
+        if waiting and builds_first:
+            item = waiting.pop(0)
+        else:
+            item = choose(start)
+            pending.remove(item)
+        place(worker, item)
+
+    # each worker starts with a build while any is left, and with one other item
+    for worker in range(workers):
+        for slot in range(2):
+            if waiting or pending:
+                take(worker, builds_first=slot == 0 or workers == 1 or not pending)
+
+    # a worker asks for its next item when the one before its last ends
+    while waiting or pending:
+        worker = min(range(workers),
+                     key=lambda index: queues[index][-2] if len(queues[index]) > 1 else 0)
+        take(worker)
+    items[:] = order
