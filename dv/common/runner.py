@@ -39,7 +39,7 @@ class BenchVerilator(Verilator):
 
     def _build_command(self):
         verilate, make = super()._build_command()
-        if self.public == "ports":
+        if self.public != "all":
             verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
         if self.opt_fast:
             # the set-up code stays unoptimized, its largest functions take minutes at -O1
@@ -77,7 +77,11 @@ def ports(source):
 
 
 def build(toplevel, sources, build_name, parameters=None, build_args=None, public="all", opt_fast=None):
-    """Build a bench when stale, one process at a time per build folder."""
+    """Build a bench when stale, one process at a time per build folder.
+
+    public is "all", "ports" (the toplevel's ports only) or a list of internal signals, each
+    given as module.signal, that are made public beside the ports.
+    """
     runner = BenchVerilator(public, opt_fast)
     build_dir = BUILD / build_name
     if "CRS_BUILD_ROOT" in os.environ and Path(build_name).is_absolute():
@@ -102,11 +106,14 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None, publi
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        if public == "ports":
+        if public != "all":
             top_source = next(s for s in sources if Path(s).stem == toplevel)
             control = build_dir.parent / f"{build_dir.name}_ports.vlt"
+            signals = [(toplevel, name) for name in ports(top_source)]
+            if public != "ports":
+                signals += [tuple(signal.split(".")) for signal in public]
             lines = ["`verilator_config"]
-            lines += [f'public_flat_rw -module "{toplevel}" -var "{name}"' for name in ports(top_source)]
+            lines += [f'public_flat_rw -module "{module}" -var "{name}"' for module, name in signals]
             text = "\n".join(lines) + "\n"
             if not control.exists() or control.read_text() != text:
                 control.write_text(text)

@@ -14,6 +14,15 @@ from common.runner import LARGE, SMALL, rtl, run  # noqa: E402
 
 CHASE = ["pow", "eval", "rows", "store", "pre", "lane", "lanes", "forney", "check", "win"]
 
+# Internal strobes that the bench watches by name, public beside the ports. The large build
+# keeps every signal public, because with only these its C++ grows by half and takes longer
+# to compile than its faster run saves.
+WATCHED = [f"crs_chase.{name}" for name in ("pre_start", "pre_done", "fill_done", "lanes_done",
+                                            "pass_grant")]
+WATCHED += [f"crs_chase_win.{name}" for name in ("start", "solved", "walk_end", "send",
+                                                 "held_events_q")]
+WATCHED += ["crs_chase_store.read_active_q"]
+
 
 def sources():
     return [
@@ -80,6 +89,7 @@ def test_chase(build):
         test_dir=HERE,
         sources=sources(),
         build_name=f"../chase/chase_{build}",
+        public="all" if build == "large" else WATCHED,
         parameters=params,
         testcase=tests,
         build_args=["-CFLAGS", "-O0"],
