@@ -86,10 +86,16 @@ cores.
 Each bench is built once per parameter set and shared by all tests that use
 it. The two top-level builds (large and small) are made first, each beside a
 long unit bench, and the other items follow, longest first, from the estimates
-in `dv/conftest.py`. The top-level benches and the unit benches whose tests
+in `dv/conftest.py`. A top-level item is placed only where its worker will
+find its build finished. The top-level benches and the unit benches whose tests
 reach only ports make only the toplevel's ports visible to VPI, so Verilator
 optimizes everything below them, and the top-level C++ is compiled at `-O1`.
-A rebuild recompiles only the C++ files that Verilator changed. Every bench is
+The small Chase engine benches also make public the internal strobes that their
+tests watch. The large one keeps every signal public, because with only those
+strobes its C++ grows by half and compiles longer than its faster run saves.
+The Verilator run-time library is compiled once for each set of compiler
+options and copied into the other benches (`dv/common/objcache.py`), and a
+rebuild recompiles only the C++ files that Verilator changed. Every bench is
 built with Verilator line and user coverage, and every run leaves its own data
 file, so `make coverage` only merges and reports the data of the last
 `make test`. Exclusions from the line and branch figures are listed
