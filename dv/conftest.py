@@ -59,9 +59,14 @@ def pytest_collection_modifyitems(items):
             builds[item.name[len("test_build["):-1]] = item
 
     def build_of(item):
-        if item.path.parent != TESTS or item in builds.values():
+        words = item.name.split("_")
+        if item.path.parent != TESTS or item in builds.values() or len(words) < 2:
             return None
-        return builds.get(item.name.split("_")[1])
+        return builds.get(words[1])
+
+    def ready(item):
+        # a build not yet placed counts as never done
+        return finish.get(build_of(item), float("inf")) if build_of(item) is not None else 0
 
     pending = sorted((item for item in items if item not in builds.values()), key=seconds,
                      reverse=True)
@@ -72,7 +77,7 @@ def pytest_collection_modifyitems(items):
 
     def place(worker, item):
         start = queues[worker][-1] if queues[worker] else 0
-        if build_of(item) is not None:
+        if build_of(item) is not None and build_of(item) in finish:
             start = max(start, finish[build_of(item)])
         finish[item] = start + seconds(item)
         queues[worker].append(finish[item])
@@ -80,9 +85,9 @@ def pytest_collection_modifyitems(items):
 
     def choose(start):
         for item in pending:
-            if build_of(item) is None or finish[build_of(item)] <= start:
+            if ready(item) <= start:
                 return item
-        return min(pending, key=lambda item: finish[build_of(item)])
+        return min(pending, key=ready)
 
     def take(worker, builds_first=True):
         start = queues[worker][-1] if queues[worker] else 0
