@@ -16,6 +16,7 @@ RTL_ROOT = Path(os.environ.get("CRS_RTL_ROOT", ROOT))
 BUILD = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build" / "sim"))
 COVERAGE = os.environ.get("CRS_COVERAGE", "1") != "0"
 COVERAGE_DATA = Path(os.environ.get("CRS_BUILD_ROOT", ROOT / "build")) / "coverage" / "data"
+OBJECT_CACHE = ROOT / "build" / "objcache"
 
 # the seed of Verilator's random initial state, which leaves the stimulus seeds alone
 SIM_SEED = os.environ.get("CRS_SIM_SEED")
@@ -38,11 +39,14 @@ class BenchVerilator(Verilator):
 
     def _build_command(self):
         verilate, make = super()._build_command()
-        if self.public == "ports":
+        if self.public != "all":
             verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
         if self.opt_fast:
             # the set-up code stays unoptimized, its largest functions take minutes at -O1
             make = make + [f"OPT_FAST={self.opt_fast}"]
+        # the run-time library is compiled once and copied into the other benches
+        objcache = Path(__file__).with_name("objcache.py")
+        make = make + [f"OBJCACHE={sys.executable} -S {objcache} {OBJECT_CACHE}"]
         keep_times = [sys.executable, str(Path(__file__).with_name("keep_times.py")), str(self.build_dir)]
         return [verilate, keep_times, make]
 
@@ -73,7 +77,11 @@ def ports(source):
 
 
 def build(toplevel, sources, build_name, parameters=None, build_args=None, public="all", opt_fast=None):
-    """Build a bench when stale, one process at a time per build folder."""
+    """Build a bench when stale, one process at a time per build folder.
+
+    public is "all", "ports" (the toplevel's ports only) or a list of internal signals, each
+    given as module.signal, that are made public beside the ports.
+    """
     runner = BenchVerilator(public, opt_fast)
     build_dir = BUILD / build_name
     if "CRS_BUILD_ROOT" in os.environ and Path(build_name).is_absolute():
@@ -98,11 +106,14 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None, publi
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        if public == "ports":
+        if public != "all":
             top_source = next(s for s in sources if Path(s).stem == toplevel)
             control = build_dir.parent / f"{build_dir.name}_ports.vlt"
+            signals = [(toplevel, name) for name in ports(top_source)]
+            if public != "ports":
+                signals += [tuple(signal.split(".")) for signal in public]
             lines = ["`verilator_config"]
-            lines += [f'public_flat_rw -module "{toplevel}" -var "{name}"' for name in ports(top_source)]
+            lines += [f'public_flat_rw -module "{module}" -var "{name}"' for module, name in signals]
             text = "\n".join(lines) + "\n"
             if not control.exists() or control.read_text() != text:
                 control.write_text(text)
