@@ -205,14 +205,18 @@ Soft decoders
 -------------
 
 ``crs_lrs_select`` streams every payload codeword and delivers its ETA_MAX
-least-reliable symbols six cycles after the end row. ``crs_chase`` keeps the
-syndromes and lists of payload codewords until their hard results arrive,
-claims the queue entry of every eligible failure, and runs the test patterns
-of up to four codewords through eight solver lanes. It reads the codeword's
-confidence rows through the delay buffer's read port: a request is accepted in
-the cycles where ``delay_chase_rd_ready_q`` is high (the cycles whose input row
-is even, when the confidence array is not written), and both rows of the word
-return exactly two cycles later. The engine is described in the Chase engine
+least-reliable symbols six cycles after the end row. It keeps one list per
+codeword slot for the block that closes in a row and for the one that opens,
+``SLOTS`` slots each (default ``ILV_MAX``, 4). Fewer slots are built only for
+layout, and such a build supports interleave depths up to ``SLOTS``.
+
+``crs_chase`` keeps the syndromes and lists of payload codewords until their
+hard results arrive, claims the queue entry of every eligible failure, and
+runs the test patterns of up to four codewords through eight solver lanes. It
+reads the codeword's confidence rows through the delay buffer's read port: a
+request is accepted in the cycles where ``delay_chase_rd_ready_q`` is high (the
+cycles whose input row is even, when the confidence array is not written), and
+both rows of the word return exactly two cycles later. The engine is described in the Chase engine
 document.
 
 ``crs_hdr_dec`` decodes one header codeword at a time from the H bank that its

@@ -618,7 +618,8 @@ Layout settings
    * - ``crs_encoder``
      - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
    * - ``crs_lrs_select``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 5
+     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 2, ``SLOTS`` 2 (lists for
+       interleave depths up to 2)
    * - ``crs_bm``
      - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 8, ``STAGES`` 3,
        ``ITER_PER_STAGE`` 4, ``CTX_W`` 57 (t = 4, the code limit of the block

@@ -86,8 +86,10 @@ PNR_PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 8 N_MAX 1023 GF_POLY 1033 FCR 1
 # crs_soft_queue has no size parameter and maps to 42,487 cells.
 
 # 127,868 cells at 16 symbols a beat, the least that keeps two full groups of
-# eight
-PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 5
+# eight. The lists of four codeword slots do not shrink with the beat, and two
+# slots (I up to 2) of two symbols a list bring it to 31,945 cells. The six
+# stages stay, and the rank and pick logic is narrower.
+PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 2 SLOTS 2
 
 # 97,619 cells at t = 16, 30,797 at t = 4. The only size parameter is the
 # code limit, so this build corrects fewer errors than the block. The three

@@ -1,7 +1,8 @@
 module crs_lrs_select_chk
   import crs_pkg::*;
 #(
-    parameter int unsigned ETA_MAX = 5
+    parameter int unsigned ETA_MAX = 5,
+    parameter int unsigned SLOTS   = ILV_MAX
 ) (
     input logic clk,
     // disable iff samples the asynchronous reset by design
@@ -12,9 +13,9 @@ module crs_lrs_select_chk
     input logic                   lrs_chase_valid_q,
     input crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q,
 
-    input logic                                                       emit_s0,
-    input logic                                                       open_q,
-    input logic [ILV_MAX-1:0][(1<<CONF_W)-1:0][$clog2(ETA_MAX+1)-1:0] list_count_q
+    input logic                                                     emit_s0,
+    input logic                                                     open_q,
+    input logic [SLOTS-1:0][(1<<CONF_W)-1:0][$clog2(ETA_MAX+1)-1:0] list_count_q
 );
 
   // The first evaluation in Verilator can show a clock edge at time zero on the random initial
@@ -54,7 +55,7 @@ module crs_lrs_select_chk
     else $error("least-reliable list out of order at slot %0d", slot);
   end
 
-  for (genvar cw = 0; cw < ILV_MAX; cw++) begin : g_codeword
+  for (genvar cw = 0; cw < SLOTS; cw++) begin : g_codeword
     for (genvar level = 0; level < (1 << CONF_W); level++) begin : g_count
       count_bound :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -65,7 +66,8 @@ module crs_lrs_select_chk
 endmodule
 
 bind crs_lrs_select crs_lrs_select_chk #(
-    .ETA_MAX(ETA_MAX)
+    .ETA_MAX(ETA_MAX),
+    .SLOTS  (SLOTS)
 ) u_crs_lrs_select_chk (
     .clk              (clk),
     .rst_n            (rst_n),

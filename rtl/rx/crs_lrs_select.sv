@@ -4,6 +4,7 @@ module crs_lrs_select
     parameter  int unsigned GF_M      = 10,
     parameter  int unsigned BEAT_SYMS = 48,
     parameter  int unsigned ETA_MAX   = 5,
+    parameter  int unsigned SLOTS     = ILV_MAX,
     localparam int unsigned SymsW     = BEAT_SYMS * GF_M,
     localparam int unsigned ConfW     = BEAT_SYMS * CONF_W
 ) (
@@ -39,9 +40,10 @@ module crs_lrs_select
   localparam int unsigned Close = 0;
   localparam int unsigned Open = 1;
   localparam int unsigned Ranges = 2;
-  localparam int unsigned Lists = Ranges * ILV_MAX;
+  localparam int unsigned Lists = Ranges * SLOTS;
 
-  if (W > (1 << IDX_W) || ETA_MAX < 1 || GF_M > SYM_W_MAX || W % ILV_MAX != 0) begin : g_check
+  if (W > (1 << IDX_W) || ETA_MAX < 1 || GF_M > SYM_W_MAX || W % ILV_MAX != 0 ||
+      SLOTS < 1 || SLOTS > ILV_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_check
     $error("crs_lrs_select: unsupported parameters");
   end
 
@@ -93,14 +95,14 @@ module crs_lrs_select
   end
 
   // depth and start phase r of each range, and the offset of lane 0 for every codeword slot
-  logic [  ILV_W-1:0]          open_ilv;
-  logic [ SLOT_W-1:0]          open_phase;
-  logic [  ILV_W-1:0]          ilv_q;
-  logic [ SLOT_W-1:0]          phase_q;
-  logic [ILV_MAX-1:0][N_W-1:0] base_q;
-  logic [ILV_MAX-1:0][N_W-1:0] open_base;
-  logic [    N_W-1:0]          open_step;
-  logic [    N_W-1:0]          close_step;
+  logic [ ILV_W-1:0]          open_ilv;
+  logic [SLOT_W-1:0]          open_phase;
+  logic [ ILV_W-1:0]          ilv_q;
+  logic [SLOT_W-1:0]          phase_q;
+  logic [ SLOTS-1:0][N_W-1:0] base_q;
+  logic [ SLOTS-1:0][N_W-1:0] open_base;
+  logic [   N_W-1:0]          open_step;
+  logic [   N_W-1:0]          close_step;
 
   assign open_ilv   = front_lrs_marks_q.sop_prof.ilv;
   assign open_phase = front_lrs_marks_q.sop_idx[SLOT_W-1:0] & ~(SLOT_W'('1) << open_ilv);
@@ -109,7 +111,7 @@ module crs_lrs_select
 
   // symbol 0 of codeword c lies on lane s + c, in slot order from phase r
   always_comb begin
-    for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       logic [SLOT_W:0] sum;
       sum = (SLOT_W + 1)'(open_phase) + (SLOT_W + 1)'(slot);
       open_base[slot] = N_W'(0) - N_W'(front_lrs_marks_q.sop_idx >> open_ilv) -
@@ -130,11 +132,11 @@ module crs_lrs_select
       if (start_s0) begin
         ilv_q   <= open_ilv;
         phase_q <= open_phase;
-        for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           base_q[slot] <= open_base[slot] + open_step;
         end
       end else if (cont_s0) begin
-        for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           base_q[slot] <= base_q[slot] + close_step;
         end
       end
@@ -146,7 +148,7 @@ module crs_lrs_select
 
   always_comb begin
     for (int unsigned range = 0; range < Ranges; range++) begin
-      for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         logic [ ILV_W-1:0] ilv;
         logic [SLOT_W-1:0] below;
         logic [SLOT_W-1:0] phase;
@@ -154,7 +156,7 @@ module crs_lrs_select
         below = ~(SLOT_W'('1) << ilv);
         phase = (range == Open) ? open_phase : phase_q;
         for (int unsigned lane = 0; lane < W; lane++) begin
-          list_mask_s0[range*ILV_MAX+slot][lane] =
+          list_mask_s0[range*SLOTS+slot][lane] =
               ((range == Open) ? open_mask_s0[lane] : close_mask_s0[lane]) &&
               (SLOT_W'(slot) <= below) &&
               ((SLOT_W'(lane) & below) == ((phase + SLOT_W'(slot)) & below));
@@ -197,9 +199,9 @@ module crs_lrs_select
       emit_ilv_s1   <= ilv_q;
       ilv_s1[Close] <= ilv_q;
       ilv_s1[Open]  <= open_ilv;
-      for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
-        base_s1[Close*ILV_MAX+slot] <= base_q[slot];
-        base_s1[Open*ILV_MAX+slot]  <= open_base[slot];
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        base_s1[Close*SLOTS+slot] <= base_q[slot];
+        base_s1[Open*SLOTS+slot]  <= open_base[slot];
       end
       mask_s1   <= list_mask_s0;
       conf_s1   <= front_lrs_conf_q;
@@ -364,7 +366,7 @@ module crs_lrs_select
             end
           end
           cand_s3[list][level][pick] = '{
-              offset: base_s3[list] + N_W'(lane_idx >> ilv_s3[list/ILV_MAX]),
+              offset: base_s3[list] + N_W'(lane_idx >> ilv_s3[list/SLOTS]),
               hard: hard,
               second: second
           };
@@ -403,13 +405,13 @@ module crs_lrs_select
   end
 
   // stage 5: running lists of every codeword slot, the first ETA_MAX symbols of each level
-  list_t [ILV_MAX-1:0][Levels-1:0]            list_q;
-  logic  [ILV_MAX-1:0][Levels-1:0][RankW-1:0] list_count_q;
-  list_t [ILV_MAX-1:0][Levels-1:0]            merged;
-  logic  [ILV_MAX-1:0][Levels-1:0][RankW-1:0] merged_count;
+  list_t [SLOTS-1:0][Levels-1:0]            list_q;
+  logic  [SLOTS-1:0][Levels-1:0][RankW-1:0] list_count_q;
+  list_t [SLOTS-1:0][Levels-1:0]            merged;
+  logic  [SLOTS-1:0][Levels-1:0][RankW-1:0] merged_count;
 
   always_comb begin
-    for (int unsigned cw = 0; cw < ILV_MAX; cw++) begin
+    for (int unsigned cw = 0; cw < SLOTS; cw++) begin
       for (int unsigned level = 0; level < Levels; level++) begin
         for (int unsigned slot = 0; slot < ETA_MAX; slot++) begin
           logic [RankW-1:0] index;
@@ -417,11 +419,11 @@ module crs_lrs_select
           if (RankW'(slot) < list_count_q[cw][level]) begin
             merged[cw][level][slot] = list_q[cw][level][slot];
           end else begin
-            merged[cw][level][slot] = cand_s4[Close*ILV_MAX+cw][level][index];
+            merged[cw][level][slot] = cand_s4[Close*SLOTS+cw][level][index];
           end
         end
         merged_count[cw][level] =
-            add_sat(list_count_q[cw][level], TotalW'(count_s4[Close*ILV_MAX+cw][level]));
+            add_sat(list_count_q[cw][level], TotalW'(count_s4[Close*SLOTS+cw][level]));
       end
     end
   end
@@ -431,8 +433,8 @@ module crs_lrs_select
     if (!rst_n) begin
       list_count_q <= '0;
     end else if (start_s4) begin
-      for (int unsigned cw = 0; cw < ILV_MAX; cw++) begin
-        list_count_q[cw] <= count_s4[Open*ILV_MAX+cw];
+      for (int unsigned cw = 0; cw < SLOTS; cw++) begin
+        list_count_q[cw] <= count_s4[Open*SLOTS+cw];
       end
     end else if (cont_s4) begin
       list_count_q <= merged_count;
@@ -441,19 +443,19 @@ module crs_lrs_select
 
   always_ff @(posedge clk) begin
     if (start_s4) begin
-      for (int unsigned cw = 0; cw < ILV_MAX; cw++) begin
-        list_q[cw] <= cand_s4[Open*ILV_MAX+cw];
+      for (int unsigned cw = 0; cw < SLOTS; cw++) begin
+        list_q[cw] <= cand_s4[Open*SLOTS+cw];
       end
     end else if (cont_s4) begin
       list_q <= merged;
     end
   end
 
-  logic                                       emit_s5;
-  logic  [ QIDX_W-1:0]                        entry_s5;
-  logic  [  ILV_W-1:0]                        emit_ilv_s5;
-  list_t [ILV_MAX-1:0][Levels-1:0]            final_s5;
-  logic  [ILV_MAX-1:0][Levels-1:0][RankW-1:0] final_count_s5;
+  logic                                      emit_s5;
+  logic  [QIDX_W-1:0]                        entry_s5;
+  logic  [ ILV_W-1:0]                        emit_ilv_s5;
+  list_t [ SLOTS-1:0][Levels-1:0]            final_s5;
+  logic  [ SLOTS-1:0][Levels-1:0][RankW-1:0] final_count_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
