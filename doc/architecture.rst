@@ -201,6 +201,12 @@ two codewords only, as it does for single codewords. The end row carries
 codeword 0's status in the base fields and the others in ``eop_slot``. An
 abort reports the open block's kind, tag and depth.
 
+The parameter ``CORR_LIMIT`` of ``crs_rx_out`` sets how many corrections of a
+descriptor are applied, and its default is ``CORR_MAX`` (21), every correction
+a descriptor can hold. It is lowered only for layout, where a codeword is
+patched at its first ``CORR_LIMIT`` corrections and still reports its full
+count.
+
 Soft decoders
 -------------
 

@@ -612,7 +612,8 @@ Layout settings
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 32, ``GF_POLY`` 1033, ``FCR`` 1,
        ``CTX_W`` 57
    * - ``crs_rx_out``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4 (the first four of the
+       21 corrections of a descriptor are applied)
    * - ``crs_chien_forney``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
    * - ``crs_encoder``

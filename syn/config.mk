@@ -69,8 +69,10 @@ PNR_PARAMS_crs_rx_front = GF_M 10 BEAT_SYMS 16 N_MAX 1023
 
 # 65,111 cells at 4 symbols a beat, the least that interleaving allows. Most of
 # it is the descriptors and corrections of four codeword slots, which do not
-# shrink with the beat.
-PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4
+# shrink with the beat. Applying the first four corrections of a codeword
+# instead of all 21 brings it to 20,713 cells, and only the XOR tree over the
+# corrections of a lane gets shorter.
+PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4 CORR_LIMIT 4
 
 # 127,379 cells at 48 symbols a beat, 58,129 at 4, the least that interleaving
 # allows. The sums of four codeword slots and the queue of eight syndrome sets

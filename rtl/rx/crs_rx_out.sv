@@ -1,9 +1,10 @@
 module crs_rx_out
   import crs_pkg::*;
 #(
-    parameter  int unsigned GF_M      = 10,
-    parameter  int unsigned BEAT_SYMS = 48,
-    localparam int unsigned SymsW     = BEAT_SYMS * GF_M
+    parameter  int unsigned GF_M       = 10,
+    parameter  int unsigned BEAT_SYMS  = 48,
+    parameter  int unsigned CORR_LIMIT = CORR_MAX,
+    localparam int unsigned SymsW      = BEAT_SYMS * GF_M
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +38,10 @@ module crs_rx_out
   localparam int unsigned BaseW = BLK_W + 2;
   localparam logic [BaseW-1:0] BeatSyms = BaseW'(BEAT_SYMS);
 
+  if (CORR_LIMIT < 1 || CORR_LIMIT > CORR_MAX) begin : g_check
+    $error("crs_rx_out: unsupported parameters");
+  end
+
   typedef struct packed {
     logic          exists;
     crs_row_side_t side;
@@ -48,7 +53,7 @@ module crs_rx_out
     logic [GF_M-1:0]  value;
   } fix_t;
 
-  typedef fix_t [CORR_MAX-1:0] cw_fix_t;
+  typedef fix_t [CORR_LIMIT-1:0] cw_fix_t;
 
   // probe and fetch
   // The I entries of a block are fetched in consecutive cycles, the first one
@@ -340,7 +345,7 @@ module crs_rx_out
           !(cur_desc_q[slot].fail && !cur_desc_q[slot].rescued);
       new_apply_s4[slot] = new_got_s4[slot] && (side_s4.sop_kind == KIND_PAYLOAD) &&
           !(new_desc_s4[slot].fail && !new_desc_s4[slot].rescued);
-      for (int unsigned corr = 0; corr < CORR_MAX; corr++) begin
+      for (int unsigned corr = 0; corr < CORR_LIMIT; corr++) begin
         logic [BaseW-1:0] old_line;
         logic [BaseW-1:0] new_line;
         logic [BaseW-1:0] old_rel;
@@ -568,7 +573,7 @@ module crs_rx_out
   always_comb begin
     mask_s5 = hdr_mask_s5;
     for (int unsigned lane = 0; lane < BEAT_SYMS; lane++) begin
-      for (int unsigned corr = 0; corr < CORR_MAX; corr++) begin
+      for (int unsigned corr = 0; corr < CORR_LIMIT; corr++) begin
         fix_t old_fix;
         fix_t new_fix;
         old_fix = old_fix_s5[lane%ILV_MAX][corr];
