@@ -178,6 +178,11 @@ merges. A merge that meets a fetched entry, in the same cycle or later, is
 dropped, and a fetch of an entry whose soft work was claimed and never merged
 reports a timeout.
 
+The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 21)
+clears the corrections above it in every word the queue stores or returns. A
+header mask shares those bits and is cut with them, so the queue is built with
+a lower value only for layout.
+
 ``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. Rows
 arrive one a cycle, so the distance between the row in hand and an entry's
 start row tells how many cycles remain before that start row arrives. The I

@@ -636,7 +636,9 @@ Layout settings
    * - ``crs_regs``
      - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10,
        ``HDR_ROWS`` 24, ``HDR_BITS`` 64
-   * - ``crs_delay_buffer``, ``crs_soft_queue``, ``crs_chase_lane``
+   * - ``crs_soft_queue``
+     - ``CORR_LIMIT`` 4 (the first four corrections of every stored word)
+   * - ``crs_delay_buffer``, ``crs_chase_lane``
      - as for synthesis (full size)
 
 Macro placement of the delay buffer

@@ -85,7 +85,11 @@ PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1
 # 157,254 cells at 8 symbols a beat
 PNR_PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 8 N_MAX 1023 GF_POLY 1033 FCR 1
 
-# crs_soft_queue has no size parameter and maps to 42,487 cells.
+# 42,487 cells, most of it the state of 256 entries in flops and the
+# descriptors that wait for the RAM port. Keeping the first four corrections
+# of every stored word (header masks are cut to the same bits) brings it to
+# 30,564 cells with the same entries, arbitration and RAM macros.
+PNR_PARAMS_crs_soft_queue = CORR_LIMIT 4
 
 # 127,868 cells at 16 symbols a beat, the least that keeps two full groups of
 # eight. The lists of four codeword slots do not shrink with the beat, and two

@@ -1,6 +1,8 @@
 module crs_soft_queue
   import crs_pkg::*;
-(
+#(
+    parameter int unsigned CORR_LIMIT = CORR_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -44,6 +46,21 @@ module crs_soft_queue
   // cycles. Four entries cover the solver's own backlog of ended codewords.
   localparam int unsigned HARD_FIFO_DEPTH = 4;
   localparam int unsigned HARD_FIFO_PTR_W = 2;
+
+  if (CORR_LIMIT < 1 || CORR_LIMIT > CORR_MAX) begin : g_check
+    $error("crs_soft_queue: unsupported parameters");
+  end
+
+  // Below the default, the corrections above CORR_LIMIT are cleared in every
+  // stored word, header masks included, because only layout builds it so.
+  function automatic crs_desc_t kept(input crs_desc_t desc);
+    crs_desc_t result;
+    result = desc;
+    for (int unsigned corr = CORR_LIMIT; corr < CORR_MAX; corr++) begin
+      result.corr[corr] = '0;
+    end
+    return result;
+  endfunction
 
   // entry state
   logic       [    QUEUE_DEPTH-1:0]             live_q;
@@ -256,7 +273,7 @@ module crs_soft_queue
 
   always_ff @(posedge clk) begin
     if (hdr_queue_merge_valid_q) begin
-      hdr_hold_q <= hdr_queue_merge_q;
+      hdr_hold_q <= '{entry: hdr_queue_merge_q.entry, desc: kept(hdr_queue_merge_q.desc)};
     end
   end
 
@@ -284,7 +301,7 @@ module crs_soft_queue
   always_ff @(posedge clk) begin
     if (chien_queue_wr_valid_q) begin
       hard_fifo_entry_q[hard_fifo_wr_q] <= chien_queue_wr_entry_q;
-      hard_fifo_desc_q[hard_fifo_wr_q]  <= chien_queue_wr_desc_q;
+      hard_fifo_desc_q[hard_fifo_wr_q]  <= kept(chien_queue_wr_desc_q);
     end
   end
 
@@ -294,7 +311,7 @@ module crs_soft_queue
 
   always_ff @(posedge clk) begin
     if (soft_queue_merge_valid_q) begin
-      merge_hold_q <= soft_queue_merge_q;
+      merge_hold_q <= '{entry: soft_queue_merge_q.entry, desc: kept(soft_queue_merge_q.desc)};
     end
   end
 
@@ -397,7 +414,7 @@ module crs_soft_queue
 
   always_ff @(posedge clk) begin
     if (fetch_valid_s2) begin
-      queue_out_fetch_desc_q <= crs_desc_t'(ram_rdata[DESC_USED_W-1:0]);
+      queue_out_fetch_desc_q <= kept(crs_desc_t'(ram_rdata[DESC_USED_W-1:0]));
     end
   end
 
