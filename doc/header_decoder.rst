@@ -778,6 +778,12 @@ row until its result leaves, and the front end marks the banks of its current
 and pending profiles and of headers between framing and its output. These marks
 are datapath state and survive ``presetn``.
 
+``HDR_SEQS`` of ``crs_regs`` and ``crs_hbank`` sets how many extension limits a
+bank keeps, and its default is ``HDR_SEQ_MAX`` (16). A bank built with fewer
+keeps no product for the other limits, reads them as zero and refuses a
+descriptor that asks for more sequences. Only the layout of ``crs_regs`` builds
+it so.
+
 Limitations
 -----------
 

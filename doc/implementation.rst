@@ -635,7 +635,8 @@ Layout settings
        ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1
    * - ``crs_regs``
      - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10,
-       ``HDR_ROWS`` 24, ``HDR_BITS`` 64
+       ``HDR_ROWS`` 24, ``HDR_BITS`` 64, ``HDR_SEQS`` 2 (extension limits of
+       two sequences a bank)
    * - ``crs_soft_queue``
      - ``CORR_LIMIT`` 4 (the first four corrections of every stored word)
    * - ``crs_delay_buffer``, ``crs_chase_lane``

@@ -3,7 +3,8 @@ module crs_hbank
 #(
     parameter int unsigned GF_M     = 10,
     parameter int unsigned HDR_ROWS = HDR_ROWS_MAX,
-    parameter int unsigned HDR_BITS = HDR_BITS_MAX
+    parameter int unsigned HDR_BITS = HDR_BITS_MAX,
+    parameter int unsigned HDR_SEQS = HDR_SEQ_MAX
 ) (
     input logic clk,
     input logic rst_edge_n,
@@ -31,6 +32,10 @@ module crs_hbank
   localparam int unsigned FieldW = 12;
   localparam int unsigned BoundW = 24;
   localparam int unsigned SymsMax = (HDR_BITS_MAX + GF_M - 1) / GF_M;
+
+  if (HDR_SEQS < 1 || HDR_SEQS > HDR_SEQ_MAX) begin : g_check
+    $error("crs_hbank: unsupported parameters");
+  end
 
   // descriptor word offsets
   localparam logic [11:0] OffCtrl = 12'h800;
@@ -95,6 +100,7 @@ module crs_hbank
   steps_reg_t                                                     steps_q;
   logic        [            7:0][HDR_ENTRY_W-1:0]                 metric_q;
   logic        [HDR_SEQ_MAX-1:0][     LimitW-1:0]                 limit_q;
+  logic        [HDR_SEQ_MAX-1:0][     LimitW-1:0]                 limit_kept;
 
   logic                                                           content_wr;
   logic                                                           ctrl_wr;
@@ -127,10 +133,17 @@ module crs_hbank
         default: begin
           if (is_limit) begin
             limit_q[limit_idx] <=
-                LimitW'(merge_word(APB_DATA_W'(limit_q[limit_idx]), hbank_wdata, hbank_wmask));
+                LimitW'(merge_word(APB_DATA_W'(limit_kept[limit_idx]), hbank_wdata, hbank_wmask));
           end
         end
       endcase
+    end
+  end
+
+  // A bank built with fewer sequences reads the limits above them as zero.
+  always_comb begin
+    for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
+      limit_kept[seq] = (seq < HDR_SEQS) ? limit_q[seq] : '0;
     end
   end
 
@@ -189,7 +202,7 @@ module crs_hbank
       agree_positive = agree_positive || (agree > 0);
     end
     fields_ok = code_ok && table_ok && (code_q.mode != 2'd3) && (search_q.seqs != '0) &&
-        (search_q.seqs <= 5'(HDR_SEQ_MAX)) && (FieldW'(search_q.seqs) <= perms) &&
+        (search_q.seqs <= 5'(HDR_SEQS)) && (FieldW'(search_q.seqs) <= perms) &&
         (search_q.delta_t != '0) && (search_q.delta_t <= HDR_DT_W'(64)) &&
         ((search_q.delta_t & (search_q.delta_t - 1'b1)) == '0) && (steps_q.steps != '0) &&
         (steps_q.steps <= HDR_STEP_W'(HDR_STEP_MAX));
@@ -251,14 +264,14 @@ module crs_hbank
 
   always_comb begin
     for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
-      limit_used[seq] = (5'(seq) < search_q.seqs) ? limit_q[seq] : '0;
+      limit_used[seq] = (5'(seq) < search_q.seqs) ? limit_kept[seq] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
       limit_used_s1[seq]  <= 5'(seq) < search_q.seqs;
-      limit_nz_ok_s1[seq] <= (5'(seq) >= search_q.seqs) || (limit_q[seq] != '0);
+      limit_nz_ok_s1[seq] <= (5'(seq) >= search_q.seqs) || (limit_kept[seq] != '0);
     end
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
       pair_sum_s1[pair] <= (LimitW + 1)'(limit_used[2*pair]) + (LimitW + 1)'(limit_used[2*pair+1]);
@@ -270,7 +283,7 @@ module crs_hbank
     fields_ok_s2 <= fields_ok_q && (limit_nz_ok_s1 == '1);
     for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
       bound_ok_s2[seq] <= !limit_used_s1[seq] ||
-          ((BoundW'(limit_q[seq]) * BoundW'(bound_factor_q)) <= bound_rhs_q);
+          ((BoundW'(limit_kept[seq]) * BoundW'(bound_factor_q)) <= bound_rhs_q);
     end
     for (int unsigned quad = 0; quad < Quads; quad++) begin
       quad_sum_s2[quad] <= (LimitW + 2)'(pair_sum_s1[2*quad]) +
@@ -347,7 +360,7 @@ module crs_hbank
     end else if (is_ctrl) begin
       hbank_rdata = APB_DATA_W'(hbank_valid_q);
     end else if (is_limit) begin
-      hbank_rdata = APB_DATA_W'(limit_q[limit_idx]);
+      hbank_rdata = APB_DATA_W'(limit_kept[limit_idx]);
     end else begin
       case (hbank_offset)
         OffCode: hbank_rdata = code_q;
@@ -366,7 +379,7 @@ module crs_hbank
   always_comb begin
     hbank_desc_q = '0;
     for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
-      hbank_desc_q.limit[seq] = HDR_LIMIT_W'(limit_q[seq]);
+      hbank_desc_q.limit[seq] = HDR_LIMIT_W'(limit_kept[seq]);
     end
     hbank_desc_q.metric      = metric_q;
     hbank_desc_q.step_limit  = steps_q.steps;

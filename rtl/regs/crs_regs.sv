@@ -7,6 +7,7 @@ module crs_regs
     parameter int unsigned GF_M = 10,
     parameter int unsigned HDR_ROWS = HDR_ROWS_MAX,
     parameter int unsigned HDR_BITS = HDR_BITS_MAX,
+    parameter int unsigned HDR_SEQS = HDR_SEQ_MAX,
     parameter crs_profile_t RESET_PROFILE = '{
         ilv: '0,
         tag: '0,
@@ -369,7 +370,8 @@ module crs_regs
     crs_hbank #(
         .GF_M    (GF_M),
         .HDR_ROWS(HDR_ROWS),
-        .HDR_BITS(HDR_BITS)
+        .HDR_BITS(HDR_BITS),
+        .HDR_SEQS(HDR_SEQS)
     ) u_hbank (
         .clk          (clk),
         .rst_edge_n   (rst_edge_n),
