@@ -227,8 +227,8 @@ runs the test patterns of up to four codewords through eight solver lanes. It
 reads the codeword's confidence rows through the delay buffer's read port: a
 request is accepted in the cycles where ``delay_chase_rd_ready_q`` is high (the
 cycles whose input row is even, when the confidence array is not written), and
-both rows of the word return exactly two cycles later. The engine is described in the Chase engine
-document.
+both rows of the word return exactly two cycles later. The engine is described
+in the Chase engine document.
 
 ``crs_hdr_dec`` decodes one header codeword at a time from the H bank that its
 profile names, with 16 Fano contexts that read H columns from flop arrays in

@@ -516,6 +516,15 @@ widen with the beat is laid out as in the block. Paths that grow with the beat
 (XOR trees over the symbols of a beat, the beat-wide multiplexers) are shorter
 than in the block, so their slack is an upper bound.
 
+Symbol interleaving added state per codeword slot and per descriptor that does
+not shrink with the beat, so four units take a unit parameter as well, whose
+default is the shipped value. ``crs_rx_out`` and ``crs_soft_queue`` keep the
+first four corrections of a descriptor (``CORR_LIMIT``), ``crs_lrs_select``
+keeps two codeword slots of two symbols each (``SLOTS``, ``ETA_MAX``), and the
+H banks of ``crs_regs`` keep the extension limits of two sequences
+(``HDR_SEQS``). Their register stages stay, and only the paths over the
+corrections, lists or limits that are left out get shorter.
+
 ``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
 modules inside them at a reduced count, instead of as glue beside
 ``crs_chase_lane`` and ``crs_hdr_ctx``. ``crs_chase`` keeps one solver lane

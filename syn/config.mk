@@ -61,8 +61,10 @@ PARAMS_crs_hdr_ctx =
 # layout, per top
 # A unit too large to lay out in one piece near 30,000 cells keeps its field,
 # code limits and pipeline but takes fewer symbols a beat, so only the paths
-# across a beat get shorter. A top without an entry here is laid out at the
-# parameters above.
+# across a beat get shorter. A unit made up mostly of state per codeword slot
+# or per descriptor keeps fewer slots, corrections or limits instead, through
+# a unit parameter whose default is the shipped value. A top without an entry
+# here is laid out at the parameters above.
 
 # 28,739 cells at 48 symbols a beat, 10,935 at 16
 PNR_PARAMS_crs_rx_front = GF_M 10 BEAT_SYMS 16 N_MAX 1023
