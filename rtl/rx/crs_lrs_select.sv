@@ -42,9 +42,12 @@ module crs_lrs_select
   localparam int unsigned Ranges = 2;
   localparam int unsigned Lists = Ranges * SLOTS;
 
-  if (W > (1 << IDX_W) || ETA_MAX < 1 || GF_M > SYM_W_MAX || W % ILV_MAX != 0 ||
-      SLOTS < 1 || SLOTS > ILV_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_check
+  if (W > (1 << IDX_W) || ETA_MAX < 1 || GF_M > SYM_W_MAX || W % ILV_MAX != 0) begin : g_check
     $error("crs_lrs_select: unsupported parameters");
+  end
+
+  if (SLOTS < 1 || SLOTS > ILV_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_slots_check
+    $error("crs_lrs_select: unsupported slot count");
   end
 
   typedef logic [GF_M-1:0] sym_t;
