@@ -96,7 +96,8 @@ PNR_PARAMS_crs_soft_queue = CORR_LIMIT 4
 # 127,868 cells at 16 symbols a beat, the least that keeps two full groups of
 # eight. The lists of four codeword slots do not shrink with the beat, and two
 # slots (I up to 2) of two symbols a list bring it to 31,945 cells. The six
-# stages stay, and the rank and pick logic is narrower.
+# stages and the worst path, from the start marks into the list offsets, stay,
+# and the rank, pick and output selects are narrower.
 PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 2 SLOTS 2
 
 # 97,619 cells at t = 16, 30,797 at t = 4. The only size parameter is the
