@@ -178,6 +178,11 @@ merges. A merge that meets a fetched entry, in the same cycle or later, is
 dropped, and a fetch of an entry whose soft work was claimed and never merged
 reports a timeout.
 
+The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 21)
+clears the corrections above it in every word the queue stores or returns. A
+header mask shares those bits and is cut with them, so the queue is built with
+a lower value only for layout.
+
 ``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. Rows
 arrive one a cycle, so the distance between the row in hand and an entry's
 start row tells how many cycles remain before that start row arrives. The I
@@ -201,19 +206,29 @@ two codewords only, as it does for single codewords. The end row carries
 codeword 0's status in the base fields and the others in ``eop_slot``. An
 abort reports the open block's kind, tag and depth.
 
+The parameter ``CORR_LIMIT`` of ``crs_rx_out`` sets how many corrections of a
+descriptor are applied, and its default is ``CORR_MAX`` (21), every correction
+a descriptor can hold. It is lowered only for layout, where a codeword is
+patched at its first ``CORR_LIMIT`` corrections and still reports its full
+count.
+
 Soft decoders
 -------------
 
 ``crs_lrs_select`` streams every payload codeword and delivers its ETA_MAX
-least-reliable symbols six cycles after the end row. ``crs_chase`` keeps the
-syndromes and lists of payload codewords until their hard results arrive,
-claims the queue entry of every eligible failure, and runs the test patterns
-of up to four codewords through eight solver lanes. It reads the codeword's
-confidence rows through the delay buffer's read port: a request is accepted in
-the cycles where ``delay_chase_rd_ready_q`` is high (the cycles whose input row
-is even, when the confidence array is not written), and both rows of the word
-return exactly two cycles later. The engine is described in the Chase engine
-document.
+least-reliable symbols six cycles after the end row. It keeps one list per
+codeword slot for the block that closes in a row and for the one that opens,
+``SLOTS`` slots each (default ``ILV_MAX``, 4). Fewer slots are built only for
+layout, and such a build supports interleave depths up to ``SLOTS``.
+
+``crs_chase`` keeps the syndromes and lists of payload codewords until their
+hard results arrive, claims the queue entry of every eligible failure, and
+runs the test patterns of up to four codewords through eight solver lanes. It
+reads the codeword's confidence rows through the delay buffer's read port: a
+request is accepted in the cycles where ``delay_chase_rd_ready_q`` is high (the
+cycles whose input row is even, when the confidence array is not written), and
+both rows of the word return exactly two cycles later. The engine is described
+in the Chase engine document.
 
 ``crs_hdr_dec`` decodes one header codeword at a time from the H bank that its
 profile names, with 16 Fano contexts that read H columns from flop arrays in

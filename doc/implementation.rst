@@ -516,6 +516,15 @@ widen with the beat is laid out as in the block. Paths that grow with the beat
 (XOR trees over the symbols of a beat, the beat-wide multiplexers) are shorter
 than in the block, so their slack is an upper bound.
 
+Symbol interleaving added state per codeword slot and per descriptor that does
+not shrink with the beat, so four units take a unit parameter as well, whose
+default is the shipped value. ``crs_rx_out`` and ``crs_soft_queue`` keep the
+first four corrections of a descriptor (``CORR_LIMIT``), ``crs_lrs_select``
+keeps two codeword slots of two symbols each (``SLOTS``, ``ETA_MAX``), and the
+H banks of ``crs_regs`` keep the extension limits of two sequences
+(``HDR_SEQS``). Their register stages stay, and only the paths over the
+corrections, lists or limits that are left out get shorter.
+
 ``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
 modules inside them at a reduced count, instead of as glue beside
 ``crs_chase_lane`` and ``crs_hdr_ctx``. ``crs_chase`` keeps one solver lane
@@ -612,13 +621,15 @@ Layout settings
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 32, ``GF_POLY`` 1033, ``FCR`` 1,
        ``CTX_W`` 57
    * - ``crs_rx_out``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4 (the first four of the
+       21 corrections of a descriptor are applied)
    * - ``crs_chien_forney``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
    * - ``crs_encoder``
      - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
    * - ``crs_lrs_select``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 5
+     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 2, ``SLOTS`` 2 (lists for
+       interleave depths up to 2)
    * - ``crs_bm``
      - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 8, ``STAGES`` 3,
        ``ITER_PER_STAGE`` 4, ``CTX_W`` 57 (t = 4, the code limit of the block
@@ -633,8 +644,11 @@ Layout settings
        ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1
    * - ``crs_regs``
      - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10,
-       ``HDR_ROWS`` 24, ``HDR_BITS`` 64
-   * - ``crs_delay_buffer``, ``crs_soft_queue``, ``crs_chase_lane``
+       ``HDR_ROWS`` 24, ``HDR_BITS`` 64, ``HDR_SEQS`` 2 (extension limits of
+       two sequences a bank)
+   * - ``crs_soft_queue``
+     - ``CORR_LIMIT`` 4 (the first four corrections of every stored word)
+   * - ``crs_delay_buffer``, ``crs_chase_lane``
      - as for synthesis (full size)
 
 Macro placement of the delay buffer

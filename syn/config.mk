@@ -61,16 +61,20 @@ PARAMS_crs_hdr_ctx =
 # layout, per top
 # A unit too large to lay out in one piece near 30,000 cells keeps its field,
 # code limits and pipeline but takes fewer symbols a beat, so only the paths
-# across a beat get shorter. A top without an entry here is laid out at the
-# parameters above.
+# across a beat get shorter. A unit made up mostly of state per codeword slot
+# or per descriptor keeps fewer slots, corrections or limits instead, through
+# a unit parameter whose default is the shipped value. A top without an entry
+# here is laid out at the parameters above.
 
 # 28,739 cells at 48 symbols a beat, 10,935 at 16
 PNR_PARAMS_crs_rx_front = GF_M 10 BEAT_SYMS 16 N_MAX 1023
 
 # 65,111 cells at 4 symbols a beat, the least that interleaving allows. Most of
 # it is the descriptors and corrections of four codeword slots, which do not
-# shrink with the beat.
-PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4
+# shrink with the beat. Applying the first four corrections of a codeword
+# instead of all 21 brings it to 20,713 cells, and only the XOR tree over the
+# corrections of a lane gets shorter.
+PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4 CORR_LIMIT 4
 
 # 127,379 cells at 48 symbols a beat, 58,129 at 4, the least that interleaving
 # allows. The sums of four codeword slots and the queue of eight syndrome sets
@@ -83,11 +87,18 @@ PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1
 # 157,254 cells at 8 symbols a beat
 PNR_PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 8 N_MAX 1023 GF_POLY 1033 FCR 1
 
-# crs_soft_queue has no size parameter and maps to 42,487 cells.
+# 42,487 cells, most of it the state of 256 entries in flops and the
+# descriptors that wait for the RAM port. Keeping the first four corrections
+# of every stored word (header masks are cut to the same bits) brings it to
+# 30,564 cells with the same entries, arbitration and RAM macros.
+PNR_PARAMS_crs_soft_queue = CORR_LIMIT 4
 
 # 127,868 cells at 16 symbols a beat, the least that keeps two full groups of
-# eight
-PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 5
+# eight. The lists of four codeword slots do not shrink with the beat, and two
+# slots (I up to 2) of two symbols a list bring it to 31,945 cells. The six
+# stages and the worst path, from the start marks into the list offsets, stay,
+# and the rank, pick and output selects are narrower.
+PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 2 SLOTS 2
 
 # 97,619 cells at t = 16, 30,797 at t = 4. The only size parameter is the
 # code limit, so this build corrects fewer errors than the block. The three
@@ -114,8 +125,12 @@ PNR_UTILIZATION_crs_hdr_dec = 25
 # only at ETA_MAX 1. It maps to 312,491 cells.
 PNR_PARAMS_crs_chase = GF_M 10 BEAT_SYMS 16 N_MAX 1023 ETA_MAX 1 GF_POLY 1033 FCR 1 LANES 1
 
-# 60,703 cells with two banks of 24 rows of 64 bits in flops
-PNR_PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10 HDR_ROWS 24 HDR_BITS 64
+# 60,703 cells with two banks of 24 rows of 64 bits in flops. Most of the rest
+# is the bound check of the 16 extension limits of each bank, one product a
+# limit, so the banks keep the limits of two sequences, as many as the two
+# contexts of the crs_hdr_dec layout search: 30,901 cells. The counter read
+# and the four check stages stay.
+PNR_PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10 HDR_ROWS 24 HDR_BITS 64 HDR_SEQS 2
 
 # small build, for the gate-level checks
 # RESET_PROFILE is the packed crs_profile_t of n 255, k 223, t 16, every other
