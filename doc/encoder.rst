@@ -190,6 +190,12 @@ which is what a single codeword pays for the interleaved blocks.
      - 63 cycles
      - 59 cycles
 
+The unit parameter ``PAR`` (default 32) sets the number of syndromes of a set,
+of solver terms and of parity symbols in a parity set. A build with a smaller
+``PAR`` encodes profiles with t up to ``PAR``/2 only and is used for the
+layout of the unit alone. C, L, D and the number of parity sets are those of
+32 parity symbols at every ``PAR``.
+
 Delay line and insertion
 ------------------------
 

@@ -516,6 +516,11 @@ widen with the beat is laid out as in the block. Paths that grow with the beat
 (XOR trees over the symbols of a beat, the beat-wide multiplexers) are shorter
 than in the block, so their slack is an upper bound.
 
+The per-codeword state of ``crs_bm`` and ``crs_encoder`` does not shrink with
+the beat, so these units also take a lower code limit (``PAR``). Their stages
+stay, and the sums and selections over the parity symbols are shorter than in
+the block.
+
 ``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
 modules inside them at a reduced count, instead of as glue beside
 ``crs_chase_lane`` and ``crs_hdr_ctx``. ``crs_chase`` keeps one solver lane
@@ -616,7 +621,8 @@ Layout settings
    * - ``crs_chien_forney``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
    * - ``crs_encoder``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
+     - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``PAR`` 4 (t = 2, 27,427 cells)
    * - ``crs_lrs_select``
      - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 5
    * - ``crs_bm``

@@ -80,8 +80,11 @@ PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 32 GF_POLY 1033 FCR 1 CTX_W 61
 # 210,383 cells at 4 symbols a beat, the least that interleaving allows
 PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1
 
-# 157,254 cells at 8 symbols a beat
-PNR_PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 8 N_MAX 1023 GF_POLY 1033 FCR 1
+# 157,254 cells at 8 symbols a beat, 27,427 with 4 parity symbols (PAR 4,
+# t = 2). The syndromes, solver terms and parity sets of four codeword slots do
+# not shrink with the beat. The solver keeps the cycles and lanes of 32 parity
+# symbols, and the delay line and the ring of parity sets keep their depth.
+PNR_PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 8 N_MAX 1023 GF_POLY 1033 FCR 1 PAR 4
 
 # crs_soft_queue has no size parameter and maps to 42,487 cells.
 

@@ -6,6 +6,7 @@ module crs_encoder_chk
     parameter  int unsigned N_MAX     = 1023,
     parameter  int unsigned LANES     = 4,
     parameter  int unsigned SETS      = 3,
+    parameter  int unsigned PAR       = PAR_MAX,
     localparam int unsigned SymsW     = BEAT_SYMS * GF_M,
     localparam int unsigned InCntW    = 2,
     localparam int unsigned OffW      = $clog2(BEAT_SYMS),
@@ -97,7 +98,7 @@ module crs_encoder_chk
     // verilator lint_on UNUSEDSIGNAL
     // the upper bound on n is constant on builds with N_MAX = 2^10 - 1
     // verilator lint_off CMPCONST
-    return (prof.t >= T_W'(1)) && (prof.t <= T_W'(T_MAX)) && (prof.n - prof.k == N_W'(2 * prof.t))
+    return (prof.t >= T_W'(1)) && (prof.t <= T_W'(PAR / 2)) && (prof.n - prof.k == N_W'(2 * prof.t))
         && (prof.n >= N_W'(CW_MIN_CYCLES * BEAT_SYMS)) && (prof.n <= N_W'(N_MAX))
         && (prof.ilv <= ILV_W'(2))
         && ((BLK_W'(prof.n) << prof.ilv) <= BLK_W'(64 * BEAT_SYMS));
@@ -329,7 +330,8 @@ bind crs_encoder crs_encoder_chk #(
     .BEAT_SYMS(BEAT_SYMS),
     .N_MAX    (N_MAX),
     .LANES    (Lanes),
-    .SETS     (ParSets)
+    .SETS     (ParSets),
+    .PAR      (PAR)
 ) u_crs_encoder_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),

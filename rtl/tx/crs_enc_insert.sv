@@ -6,6 +6,7 @@ module crs_enc_insert
     parameter  int unsigned DELAY     = 28,
     parameter  int unsigned LANES     = 4,
     parameter  int unsigned SETS      = 3,
+    parameter  int unsigned PAR       = PAR_MAX,
     localparam int unsigned SymsW     = BEAT_SYMS * GF_M,
     localparam int unsigned SlotW     = $clog2(BEAT_SYMS + 1),
     localparam int unsigned DegW      = $clog2(PAR_MAX),
@@ -48,7 +49,7 @@ module crs_enc_insert
   localparam int unsigned SkidCntW = $clog2(SkidDepth + 1);
 
   typedef logic [BEAT_SYMS-1:0][GF_M-1:0] beat_t;
-  typedef logic [PAR_MAX-1:0][GF_M-1:0] par_set_t;
+  typedef logic [PAR-1:0][GF_M-1:0] par_set_t;
 
   typedef struct packed {
     logic             valid;
@@ -159,7 +160,7 @@ module crs_enc_insert
 
   for (genvar e = 0; e < SETS; e++) begin : g_set
     // lane l solves the degrees l, l + LANES, l + 2 LANES and so on
-    for (genvar d = 0; d < PAR_MAX; d++) begin : g_sym
+    for (genvar d = 0; d < PAR; d++) begin : g_sym
       localparam int unsigned Lane = d % LANES;
 
       logic wr_en;

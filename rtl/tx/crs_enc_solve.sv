@@ -7,14 +7,15 @@ module crs_enc_solve
     parameter  int unsigned FCR     = 1,
     parameter  int unsigned LANES   = 4,
     parameter  int unsigned CYCLES  = 10,
+    parameter  int unsigned PAR     = PAR_MAX,
     localparam int unsigned DegW    = $clog2(PAR_MAX)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                         syn_solve_valid_q,
-    input logic [PAR_MAX-1:0][GF_M-1:0] syn_solve_syn_q,
-    input logic [    T_W-1:0]           syn_solve_t_q,
+    input logic                     syn_solve_valid_q,
+    input logic [PAR-1:0][GF_M-1:0] syn_solve_syn_q,
+    input logic [T_W-1:0]           syn_solve_t_q,
 
     output logic [LANES-1:0]           solve_insert_wr_valid_q,
     output logic [LANES-1:0][DegW-1:0] solve_insert_wr_deg_q,
@@ -32,10 +33,10 @@ module crs_enc_solve
 
   typedef logic [Order-1:0][GF_W-1:0] pow_tab_t;
   typedef logic [Order:0][GF_W-1:0] log_tab_t;
-  typedef logic [PAR_MAX-1:0][LANES:0][GF_W-1:0] band_t;
-  typedef logic [LANES-1:0][PAR_MAX-1:0][GF_W-1:0] point_t;
-  typedef logic [T_MAX:0][PAR_MAX-1:0][GF_W-1:0] scale_t;
-  typedef logic [LANES-1:0][PAR_MAX-1:0][LANES:0][GF_W-1:0] load_band_t;
+  typedef logic [PAR-1:0][LANES:0][GF_W-1:0] band_t;
+  typedef logic [LANES-1:0][PAR-1:0][GF_W-1:0] point_t;
+  typedef logic [T_MAX:0][PAR-1:0][GF_W-1:0] scale_t;
+  typedef logic [LANES-1:0][PAR-1:0][LANES:0][GF_W-1:0] load_band_t;
   typedef logic [T_MAX:0][LoadW-1:0] load_tab_t;
   typedef logic [T_MAX:0][StepW-1:0] step_tab_t;
   typedef logic [GF_M-1:0][GF_M-1:0] cmat_t;
@@ -105,12 +106,12 @@ module crs_enc_solve
     band_t coef;
     band_t next;
     coef = '0;
-    for (int unsigned j = 0; j < PAR_MAX; j++) begin
+    for (int unsigned j = 0; j < PAR; j++) begin
       coef[j][0] = scale_first ? apow(longint'(j)) : gf_t'(1);
     end
     for (int unsigned step = 0; step < steps; step++) begin
       next = '0;
-      for (int unsigned j = 0; j < PAR_MAX; j++) begin
+      for (int unsigned j = 0; j < PAR; j++) begin
         for (int unsigned s = 0; s <= LANES; s++) begin
           next[j][s] = coef[j][s];
           if (s > 0 && j > 0) next[j][s] = next[j][s] ^ coef[j-1][s-1];
@@ -128,7 +129,7 @@ module crs_enc_solve
     longint lane;
     for (int unsigned l = 0; l < LANES; l++) begin
       lane = longint'(first) + longint'(l);
-      for (int unsigned j = 0; j < PAR_MAX; j++) pow[l][j] = apow(-lane * longint'(j));
+      for (int unsigned j = 0; j < PAR; j++) pow[l][j] = apow(-lane * longint'(j));
     end
     return pow;
   endfunction
@@ -148,7 +149,7 @@ module crs_enc_solve
           lambda[i] = lambda[i] ^ mul_apow(lambda[i-1], longint'(d));
         end
       end
-      for (int unsigned d = 0; d < 2 * t; d++) begin
+      for (int unsigned d = 0; d < 2 * t && d < PAR; d++) begin
         deriv = '0;
         for (int unsigned i = 1; i <= 2 * t; i += 2) begin
           deriv = deriv ^ mul_apow(lambda[i], -longint'(d) * (longint'(i) - 1));
@@ -203,7 +204,7 @@ module crs_enc_solve
   localparam int unsigned FacGroups = (T_MAX + FacRows) / FacRows;
   localparam int unsigned FacGroupW = T_W - FacRowW;
 
-  typedef logic [FacRows-1:0][PAR_MAX-1:0][GF_W-1:0] fac_group_t;
+  typedef logic [FacRows-1:0][PAR-1:0][GF_W-1:0] fac_group_t;
 
   function automatic fac_group_t fac_group(input int unsigned group);
     fac_group_t tab;
@@ -219,27 +220,27 @@ module crs_enc_solve
   end
 
   // the first cycle does 2t mod LANES steps and every later cycle LANES steps
-  if ((LANES - 1) + LANES * (CYCLES - 1) < PAR_MAX || LANES * CYCLES < PAR_MAX) begin : g_bad_lanes
-    $error("crs_enc_solve: LANES and CYCLES cannot cover PAR_MAX");
+  if ((LANES - 1) + LANES * (CYCLES - 1) < PAR || LANES * CYCLES < PAR) begin : g_bad_lanes
+    $error("crs_enc_solve: LANES and CYCLES cannot cover PAR");
   end
 
   // omega engine
-  logic                         om_active_q;
-  logic [   CntW-1:0]           om_cnt_q;
-  logic [  StepW-1:0]           om_left_q;
-  logic [    T_W-1:0]           om_t_q;
-  logic [PAR_MAX-1:0][GF_M-1:0] om_sym_q;
-  logic [PAR_MAX-1:0][GF_M-1:0] om_load;
-  logic [PAR_MAX-1:0][GF_M-1:0] om_step;
-  logic                         om_step_en;
-  logic                         om_handoff;
-  logic [  LoadW-1:0]           om_load_steps;
+  logic                       om_active_q;
+  logic [ CntW-1:0]           om_cnt_q;
+  logic [StepW-1:0]           om_left_q;
+  logic [  T_W-1:0]           om_t_q;
+  logic [  PAR-1:0][GF_M-1:0] om_sym_q;
+  logic [  PAR-1:0][GF_M-1:0] om_load;
+  logic [  PAR-1:0][GF_M-1:0] om_step;
+  logic                       om_step_en;
+  logic                       om_handoff;
+  logic [LoadW-1:0]           om_load_steps;
 
   assign om_load_steps = LoadSteps[syn_solve_t_q];
   assign om_step_en    = om_active_q && (om_left_q != '0);
   assign om_handoff    = om_active_q && (om_cnt_q == CntW'(CYCLES - 1));
 
-  for (genvar j = 0; j < PAR_MAX; j++) begin : g_omega
+  for (genvar j = 0; j < PAR; j++) begin : g_omega
     localparam band_mat_t StepMat = band_matrices(StepBand[j]);
 
     sym_t [LANES-1:0] load_sum;
@@ -297,9 +298,9 @@ module crs_enc_solve
   logic [    CntW-1:0]           ev_cnt_q;
   logic [EvalDegW-1:0]           ev_deg_q;
   logic [     T_W-1:0]           ev_t_q;
-  logic [ PAR_MAX-1:0][GF_M-1:0] ev_term_q;
-  logic [ PAR_MAX-1:0][GF_M-1:0] ev_load;
-  logic [ PAR_MAX-1:0][GF_M-1:0] ev_step;
+  logic [     PAR-1:0][GF_M-1:0] ev_term_q;
+  logic [     PAR-1:0][GF_M-1:0] ev_load;
+  logic [     PAR-1:0][GF_M-1:0] ev_step;
   logic [   LANES-1:0][GF_M-1:0] ev_lane;
   logic [   LANES-1:0]           ev_lane_valid;
   logic [    ParW-1:0]           ev_par;
@@ -308,9 +309,9 @@ module crs_enc_solve
   assign ev_par  = ParW'(2 * om_t_q);
   assign ev_last = ev_active_q && (ev_cnt_q == CntW'(CYCLES - 1));
 
-  sym_t [LANES-1:0][PAR_MAX-1:0] ev_term_pow;
+  sym_t [LANES-1:0][PAR-1:0] ev_term_pow;
 
-  for (genvar j = 0; j < PAR_MAX; j++) begin : g_eval
+  for (genvar j = 0; j < PAR; j++) begin : g_eval
     localparam cmat_t FirstMat = cmul_matrix(FirstPow[0][j]);
     localparam cmat_t StrideMat = cmul_matrix(StridePow[0][j]);
 
@@ -327,7 +328,7 @@ module crs_enc_solve
   for (genvar l = 0; l < LANES; l++) begin : g_sum
     always_comb begin
       ev_lane[l] = '0;
-      for (int unsigned j = 0; j < PAR_MAX; j++) ev_lane[l] = ev_lane[l] ^ ev_term_pow[l][j];
+      for (int unsigned j = 0; j < PAR; j++) ev_lane[l] = ev_lane[l] ^ ev_term_pow[l][j];
     end
 
     assign ev_lane_valid[l] = ev_active_q && ((ev_deg_q + EvalDegW'(l)) < EvalDegW'(2 * ev_t_q));
@@ -357,9 +358,9 @@ module crs_enc_solve
   end
 
   // Forney factors of the codeword's t, taken at the handoff
-  logic [FacGroups-1:0][PAR_MAX-1:0][GF_W-1:0] fac_group_row;
-  logic [  PAR_MAX-1:0][   GF_W-1:0]           fac_row;
-  logic [  PAR_MAX-1:0][   GF_M-1:0]           ev_fac_q;
+  logic [FacGroups-1:0][ PAR-1:0][GF_W-1:0] fac_group_row;
+  logic [      PAR-1:0][GF_W-1:0]           fac_row;
+  logic [      PAR-1:0][GF_M-1:0]           ev_fac_q;
 
   for (genvar g = 0; g < FacGroups; g++) begin : g_fac
     localparam fac_group_t FacTab = fac_group(g);
@@ -376,7 +377,7 @@ module crs_enc_solve
 
   always_ff @(posedge clk) begin
     if (om_handoff) begin
-      for (int unsigned d = 0; d < PAR_MAX; d++) ev_fac_q[d] <= GF_M'(fac_row[d]);
+      for (int unsigned d = 0; d < PAR; d++) ev_fac_q[d] <= GF_M'(fac_row[d]);
     end
   end
 

@@ -6,6 +6,7 @@ module crs_encoder
     parameter  int unsigned N_MAX     = 1023,
     parameter  int unsigned GF_POLY   = 32'h409,
     parameter  int unsigned FCR       = 1,
+    parameter  int unsigned PAR       = PAR_MAX,
     localparam int unsigned SymsW     = BEAT_SYMS * GF_M
 ) (
     input logic clk,
@@ -41,6 +42,10 @@ module crs_encoder
   localparam int unsigned DegW = $clog2(PAR_MAX);
   localparam int unsigned ParW = $clog2(ILV_MAX * PAR_MAX);
   localparam int unsigned AccW = BLK_W + 1;
+
+  if (PAR < 2 || PAR > PAR_MAX || PAR % 2 != 0) begin : g_par_check
+    $error("crs_encoder: PAR must be even and between 2 and PAR_MAX");
+  end
 
   // profile handoff
   logic                    prof_ready_q;
@@ -162,16 +167,16 @@ module crs_encoder
   );
 
   // message syndromes, each framed beat seen once, one set per codeword of a block
-  logic                         syn_in_valid;
-  logic                         syn_in_sop;
-  logic                         syn_in_eop;
-  logic                         syn_solve_valid_q;
-  logic [PAR_MAX-1:0][GF_M-1:0] syn_solve_syn_q;
+  logic                        syn_in_valid;
+  logic                        syn_in_sop;
+  logic                        syn_in_eop;
+  logic                        syn_solve_valid_q;
+  logic [   PAR-1:0][GF_M-1:0] syn_solve_syn_q;
   // verilator lint_off UNUSEDSIGNAL
   // sets arrive in slot order, which only the checker looks at
-  logic [ SLOT_W-1:0]           syn_solve_slot_q;
+  logic [SLOT_W-1:0]           syn_solve_slot_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic [    T_W-1:0]           syn_solve_t_q;
+  logic [   T_W-1:0]           syn_solve_t_q;
 
   assign syn_in_valid = frame_insert_valid_q && !insert_frame_hold_q;
   assign syn_in_sop   = syn_in_valid && frame_insert_user_q.sop;
@@ -180,7 +185,7 @@ module crs_encoder
   crs_syndrome #(
       .GF_M     (GF_M),
       .BEAT_SYMS(BEAT_SYMS),
-      .PAR      (PAR_MAX),
+      .PAR      (PAR),
       .GF_POLY  (GF_POLY),
       .FCR      (FCR),
       .CTX_W    (T_W),
@@ -214,7 +219,8 @@ module crs_encoder
       .GF_POLY(GF_POLY),
       .FCR    (FCR),
       .LANES  (Lanes),
-      .CYCLES (SolveCycles)
+      .CYCLES (SolveCycles),
+      .PAR    (PAR)
   ) u_solve (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -233,7 +239,8 @@ module crs_encoder
       .BEAT_SYMS(BEAT_SYMS),
       .DELAY    (DelayBeats),
       .LANES    (Lanes),
-      .SETS     (ParSets)
+      .SETS     (ParSets),
+      .PAR      (PAR)
   ) u_insert (
       .clk                    (clk),
       .rst_n                  (rst_n),
