@@ -141,7 +141,10 @@ at offsets 0 to n−1 of the codeword differs from deg Lambda, or an error value
 or Lambda'(X^-1) is zero. The result is written to the codeword's queue entry
 as a ``crs_desc_t`` with corrections as offsets in the codeword's own symbols,
 one write per codeword in codeword order, within 220 cycles of the block's end
-row.
+row. The unit parameter ``T_LIMIT`` (default ``T_MAX`` = 16) bounds the locator
+terms that the unit stores and evaluates and the corrections that it keeps per
+codeword. A build with a smaller value fails every locator of a higher degree
+and is used for the layout of the unit alone.
 
 ``HARD_LATENCY`` covers the slowest block: 72 rows from its start row to its
 end row (65 beats and 8 idle cycles), 39 cycles until its fourth syndrome set

@@ -516,10 +516,11 @@ widen with the beat is laid out as in the block. Paths that grow with the beat
 (XOR trees over the symbols of a beat, the beat-wide multiplexers) are shorter
 than in the block, so their slack is an upper bound.
 
-The per-codeword state of ``crs_bm`` and ``crs_encoder`` does not shrink with
-the beat, so these units also take a lower code limit (``PAR``). Their stages
-stay, and the sums and selections over the parity symbols are shorter than in
-the block.
+The per-codeword state of ``crs_bm``, ``crs_encoder`` and ``crs_chien_forney``
+does not shrink with the beat, so these units also take a lower code limit
+(``PAR`` for the first two, ``T_LIMIT`` for ``crs_chien_forney``). Their stages
+stay, and the sums and selections over the parity symbols or locator terms
+are shorter than in the block.
 
 ``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
 modules inside them at a reduced count, instead of as glue beside
@@ -619,7 +620,9 @@ Layout settings
    * - ``crs_rx_out``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4
    * - ``crs_chien_forney``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``T_LIMIT`` 4 (locators of degree 4 at most, 99,190 cells, still above
+       the size of a run)
    * - ``crs_encoder``
      - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
        ``PAR`` 4 (t = 2, 27,427 cells)

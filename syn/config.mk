@@ -77,8 +77,13 @@ PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4
 # do not shrink with the beat.
 PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 32 GF_POLY 1033 FCR 1 CTX_W 61
 
-# 210,383 cells at 4 symbols a beat, the least that interleaving allows
-PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1
+# 210,383 cells at 4 symbols a beat, the least that interleaving allows, and
+# 99,190 with locators of degree 4 at most (T_LIMIT 4, t = 4 as for crs_bm).
+# The result queue, the evaluators, the root queue and the corrections of 16
+# codewords in flight shrink with T_LIMIT. The 256-row replay ring, the
+# contexts of the 16 codewords and the two inverters do not, so the unit is
+# still three times the size of a run.
+PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1 T_LIMIT 4
 
 # 157,254 cells at 8 symbols a beat, 27,427 with 4 parity symbols (PAR 4,
 # t = 2). The syndromes, solver terms and parity sets of four codeword slots do

@@ -2,7 +2,11 @@ module crs_chien_forney_chk
   import crs_pkg::*;
 #(
     parameter  int unsigned BEAT_SYMS    = 48,
+    parameter  int unsigned T_LIMIT      = T_MAX,
     localparam int unsigned SplitW       = $clog2(BEAT_SYMS + 1),
+    localparam int unsigned BlockRootsW  = $clog2(2 * ILV_MAX * T_LIMIT),
+    localparam int unsigned BankW        = $clog2(BEAT_SYMS),
+    localparam int unsigned RootDepthW   = (BlockRootsW > BankW) ? BlockRootsW : BankW + 1,
     localparam int unsigned TagBits      = 4,
     localparam int unsigned Tags         = 1 << TagBits,
     localparam int unsigned Picks        = 2,
@@ -42,10 +46,10 @@ module crs_chien_forney_chk
     input logic abort_s0,
     input logic active_valid_q,
 
-    input logic              row_live_s4,
-    input logic [SplitW-1:0] row_count_s4,
-    input logic [       7:0] root_count_q,
-    input logic [SplitW-1:0] root_push_count,
+    input logic                row_live_s4,
+    input logic [  SplitW-1:0] row_count_s4,
+    input logic [RootDepthW:0] root_count_q,
+    input logic [  SplitW-1:0] root_push_count,
 
     input logic [4:0] end_push_count,
     input logic       end_pop,
@@ -74,7 +78,7 @@ module crs_chien_forney_chk
     if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
   end
 
-  localparam int unsigned RootDepth = 128;
+  localparam int unsigned RootDepth = 1 << RootDepthW;
   localparam int unsigned EndDepth = 16;
   localparam int unsigned PendingDepth = 32;
 
@@ -158,7 +162,7 @@ module crs_chien_forney_chk
   for (genvar tag = 0; tag < Tags; tag++) begin : g_tag
     landed_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        landed_q[tag] <= (T_W + 1)'(T_MAX));
+        landed_q[tag] <= (T_W + 1)'(T_LIMIT));
   end
 
   // a block takes tags whose codewords have left
@@ -218,7 +222,7 @@ module crs_chien_forney_chk
 
   corrections_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      chien_queue_wr_valid_q |-> chien_queue_wr_desc_q.ncorr <= CORR_CNT_W'(T_MAX));
+      chien_queue_wr_valid_q |-> chien_queue_wr_desc_q.ncorr <= CORR_CNT_W'(T_LIMIT));
 
   hard_only :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -242,7 +246,8 @@ module crs_chien_forney_chk
 endmodule
 
 bind crs_chien_forney crs_chien_forney_chk #(
-    .BEAT_SYMS(BEAT_SYMS)
+    .BEAT_SYMS(BEAT_SYMS),
+    .T_LIMIT  (T_LIMIT)
 ) u_crs_chien_forney_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),

@@ -4,6 +4,7 @@ module crs_chien_desc
     parameter  int unsigned GF_M      = 10,
     parameter  int unsigned BEAT_SYMS = 48,
     parameter  int unsigned TAG_BITS  = 2,
+    parameter  int unsigned T_LIMIT   = T_MAX,
     localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1),
     localparam int unsigned Picks     = 2
 ) (
@@ -139,7 +140,7 @@ module crs_chien_desc
   // corrections land in offset order, so the slot is the count so far
   logic [Tags-1:0][RootW-1:0] landed_q;
   logic [Tags-1:0] zero_q;
-  crs_corr_t [Tags-1:0][T_MAX-1:0] corr_q;
+  crs_corr_t [Tags-1:0][T_LIMIT-1:0] corr_q;
   logic [Picks-1:0][RootW-1:0] land_slot;
 
   always_comb begin
@@ -155,7 +156,7 @@ module crs_chien_desc
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < Picks; slot++) begin
-      if (in_valid[slot] && (land_slot[slot] < RootW'(T_MAX))) begin
+      if (in_valid[slot] && (land_slot[slot] < RootW'(T_LIMIT))) begin
         corr_q[in_tag[slot]][land_slot[slot][RootW-2:0]] <= '{
             offset: in_offset[slot],
             value: SYM_W_MAX'(in_value[slot])
@@ -186,7 +187,7 @@ module crs_chien_desc
     emit_desc.fail = emit_fail;
     if (!emit_fail) begin
       emit_desc.ncorr = CORR_CNT_W'(end_head.roots);
-      for (int unsigned slot = 0; slot < T_MAX; slot++) begin
+      for (int unsigned slot = 0; slot < T_LIMIT; slot++) begin
         if (RootW'(slot) < end_head.roots) begin
           emit_desc.corr[slot] = corr_q[emit_tag][slot];
         end

@@ -6,7 +6,8 @@ module crs_chien_forney
     parameter int unsigned BEAT_SYMS = 48,
     parameter int unsigned N_MAX     = 1023,
     parameter int unsigned GF_POLY   = 32'h409,
-    parameter int unsigned FCR       = 1
+    parameter int unsigned FCR       = 1,
+    parameter int unsigned T_LIMIT   = T_MAX
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,12 +40,16 @@ module crs_chien_forney
     $error("crs_chien_forney: unsupported parameters");
   end
 
+  if (T_LIMIT < 1 || T_LIMIT > T_MAX) begin : g_limit_check
+    $error("crs_chien_forney: T_LIMIT must lie between 1 and T_MAX");
+  end
+
   typedef logic [GF_M-1:0] sym_t;
   typedef sym_t [GF_M-1:0] columns_t;
-  typedef columns_t [T_MAX:0] lambda_columns_t;
-  typedef columns_t [T_MAX-1:0] omega_columns_t;
-  typedef logic [T_MAX:0][GF_M-1:0] lambda_t;
-  typedef logic [T_MAX-1:0][GF_M-1:0] omega_t;
+  typedef columns_t [T_LIMIT:0] lambda_columns_t;
+  typedef columns_t [T_LIMIT-1:0] omega_columns_t;
+  typedef logic [T_LIMIT:0][GF_M-1:0] lambda_t;
+  typedef logic [T_LIMIT-1:0][GF_M-1:0] omega_t;
   typedef logic [LaneW-1:0] lane_idx_t;
   typedef lane_idx_t [W-1:0] lane_map_t;
   typedef logic [ILV_MAX-1:0][N_W-1:0] bases_t;
@@ -84,7 +89,7 @@ module crs_chien_forney
   // alpha^((k + FCR) W / I)
   function automatic lambda_columns_t build_lambda_step(input int unsigned syms);
     lambda_columns_t columns;
-    for (int unsigned term = 0; term <= T_MAX; term++) begin
+    for (int unsigned term = 0; term <= T_LIMIT; term++) begin
       columns[term] = alpha_columns(longint'(term) * longint'(syms));
     end
     return columns;
@@ -92,7 +97,7 @@ module crs_chien_forney
 
   function automatic omega_columns_t build_omega_step(input int unsigned syms);
     omega_columns_t columns;
-    for (int unsigned term = 0; term < T_MAX; term++) begin
+    for (int unsigned term = 0; term < T_LIMIT; term++) begin
       columns[term] = alpha_columns((longint'(term) + longint'(FCR)) * longint'(syms));
     end
     return columns;
@@ -101,7 +106,7 @@ module crs_chien_forney
   function automatic lambda_t advance_lambda(input lambda_t lambda, input lambda_columns_t columns);
     lambda_t stepped;
     stepped[0] = lambda[0];
-    for (int unsigned term = 1; term <= T_MAX; term++) begin
+    for (int unsigned term = 1; term <= T_LIMIT; term++) begin
       stepped[term] = apply_columns(lambda[term], columns[term]);
     end
     return stepped;
@@ -109,7 +114,7 @@ module crs_chien_forney
 
   function automatic omega_t advance_omega(input omega_t omega, input omega_columns_t columns);
     omega_t stepped;
-    for (int unsigned term = 0; term < T_MAX; term++) begin
+    for (int unsigned term = 0; term < T_LIMIT; term++) begin
       stepped[term] = apply_columns(omega[term], columns[term]);
     end
     return stepped;
@@ -194,19 +199,20 @@ module crs_chien_forney
   );
 
   // solver results of the next block with their starting values, in slot order
-  logic                                             head_pop;
-  logic                                             head_valid;
-  logic          [ILV_MAX-1:0][  T_MAX:0][GF_M-1:0] head_lambda;
-  logic          [ILV_MAX-1:0][T_MAX-1:0][GF_M-1:0] head_omega;
-  crs_hard_ctx_t [ILV_MAX-1:0]                      head_ctx;
-  logic          [ILV_MAX-1:0][  T_W-1:0]           head_deg;
-  logic          [ILV_MAX-1:0]                      head_prefail;
+  logic                                 head_pop;
+  logic                                 head_valid;
+  lambda_t       [ILV_MAX-1:0]          head_lambda;
+  omega_t        [ILV_MAX-1:0]          head_omega;
+  crs_hard_ctx_t [ILV_MAX-1:0]          head_ctx;
+  logic          [ILV_MAX-1:0][T_W-1:0] head_deg;
+  logic          [ILV_MAX-1:0]          head_prefail;
 
   crs_chien_start #(
       .GF_M     (GF_M),
       .BEAT_SYMS(W),
       .GF_POLY  (GF_POLY),
-      .FCR      (FCR)
+      .FCR      (FCR),
+      .T_LIMIT  (T_LIMIT)
   ) u_start (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -412,7 +418,8 @@ module crs_chien_forney
         .GF_M   (GF_M),
         .GF_POLY(GF_POLY),
         .FCR    (FCR),
-        .LANE   (pos)
+        .LANE   (pos),
+        .T_LIMIT(T_LIMIT)
     ) u_close (
         .clk        (clk),
         .in_en      (close_live),
@@ -427,7 +434,8 @@ module crs_chien_forney
         .GF_M   (GF_M),
         .GF_POLY(GF_POLY),
         .FCR    (FCR),
-        .LANE   (pos)
+        .LANE   (pos),
+        .T_LIMIT(T_LIMIT)
     ) u_open (
         .clk        (clk),
         .in_en      (open),
@@ -558,7 +566,8 @@ module crs_chien_forney
       .GF_M     (GF_M),
       .GF_POLY  (GF_POLY),
       .BEAT_SYMS(W),
-      .TAG_BITS (TagBits)
+      .TAG_BITS (TagBits),
+      .T_LIMIT  (T_LIMIT)
   ) u_roots (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -596,7 +605,8 @@ module crs_chien_forney
   crs_chien_desc #(
       .GF_M     (GF_M),
       .BEAT_SYMS(W),
-      .TAG_BITS (TagBits)
+      .TAG_BITS (TagBits),
+      .T_LIMIT  (T_LIMIT)
   ) u_desc (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -5,13 +5,14 @@ module crs_chien_lane
     parameter int unsigned GF_M    = 10,
     parameter int unsigned GF_POLY = 32'h409,
     parameter int unsigned FCR     = 1,
-    parameter int unsigned LANE    = 0
+    parameter int unsigned LANE    = 0,
+    parameter int unsigned T_LIMIT = T_MAX
 ) (
     input logic clk,
 
-    input logic                       in_en,
-    input logic [  T_MAX:0][GF_M-1:0] in_lambda,
-    input logic [T_MAX-1:0][GF_M-1:0] in_omega,
+    input logic                         in_en,
+    input logic [  T_LIMIT:0][GF_M-1:0] in_lambda,
+    input logic [T_LIMIT-1:0][GF_M-1:0] in_omega,
 
     output logic [GF_M-1:0] out_even_q,
     output logic [GF_M-1:0] out_odd_q,
@@ -20,8 +21,8 @@ module crs_chien_lane
 
   typedef logic [GF_M-1:0] sym_t;
   typedef sym_t [GF_M-1:0] columns_t;
-  typedef logic [(T_MAX+1)*GF_M-1:0] lambda_bits_t;
-  typedef logic [T_MAX*GF_M-1:0] omega_bits_t;
+  typedef logic [(T_LIMIT+1)*GF_M-1:0] lambda_bits_t;
+  typedef logic [T_LIMIT*GF_M-1:0] omega_bits_t;
   typedef lambda_bits_t [GF_M-1:0] lambda_masks_t;
   typedef omega_bits_t [GF_M-1:0] omega_masks_t;
 
@@ -45,7 +46,7 @@ module crs_chien_lane
     masks = '0;
     step  = GF_M'(gf_alpha_pow(longint'(LANE), GF_M, GF_POLY));
     power = GF_M'(1);
-    for (int unsigned term = 0; term <= T_MAX; term++) begin
+    for (int unsigned term = 0; term <= T_LIMIT; term++) begin
       columns = const_columns(power);
       if (term[0] == odd_terms) begin
         for (int unsigned bit_idx = 0; bit_idx < GF_M; bit_idx++) begin
@@ -68,7 +69,7 @@ module crs_chien_lane
     masks = '0;
     step  = GF_M'(gf_alpha_pow(longint'(LANE), GF_M, GF_POLY));
     power = GF_M'(gf_alpha_pow(longint'(FCR) * longint'(LANE), GF_M, GF_POLY));
-    for (int unsigned term = 0; term < T_MAX; term++) begin
+    for (int unsigned term = 0; term < T_LIMIT; term++) begin
       columns = const_columns(power);
       for (int unsigned bit_idx = 0; bit_idx < GF_M; bit_idx++) begin
         for (int unsigned out_bit = 0; out_bit < GF_M; out_bit++) begin

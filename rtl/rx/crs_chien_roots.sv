@@ -6,6 +6,7 @@ module crs_chien_roots
     parameter  int unsigned GF_POLY   = 32'h409,
     parameter  int unsigned BEAT_SYMS = 48,
     parameter  int unsigned TAG_BITS  = 2,
+    parameter  int unsigned T_LIMIT   = T_MAX,
     localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1),
     localparam int unsigned LaneW     = $clog2(BEAT_SYMS),
     localparam int unsigned Picks     = 2
@@ -38,7 +39,8 @@ module crs_chien_roots
   localparam int unsigned BankW = $clog2(RecMax);
   localparam int unsigned Banks = 1 << BankW;
   // the roots of two 4-way blocks, which is more than a line-rate burst leaves waiting
-  localparam int unsigned DepthW = 7;
+  localparam int unsigned BlockRootsW = $clog2(2 * ILV_MAX * T_LIMIT);
+  localparam int unsigned DepthW = (BlockRootsW > BankW) ? BlockRootsW : BankW + 1;
   localparam int unsigned RowW = DepthW - BankW;
   localparam int unsigned Rows = 1 << RowW;
   localparam int unsigned CountW = DepthW + 1;

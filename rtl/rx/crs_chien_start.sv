@@ -5,25 +5,29 @@ module crs_chien_start
     parameter int unsigned GF_M      = 10,
     parameter int unsigned BEAT_SYMS = 48,
     parameter int unsigned GF_POLY   = 32'h409,
-    parameter int unsigned FCR       = 1
+    parameter int unsigned FCR       = 1,
+    parameter int unsigned T_LIMIT   = T_MAX
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                                in_valid,
     input logic          [  T_MAX:0][GF_M-1:0] in_lambda,
+    // verilator lint_off UNUSEDSIGNAL
+    // a build with a lower T_LIMIT leaves the upper terms unused
     input logic          [T_MAX-1:0][GF_M-1:0] in_omega,
+    // verilator lint_on UNUSEDSIGNAL
     input logic          [  T_W-1:0]           in_len,
     input crs_hard_ctx_t                       in_ctx,
     input logic          [IDX_W-1:0]           in_sop_idx,
 
-    input  logic                                             in_pop,
-    output logic                                             out_valid_q,
-    output logic          [ILV_MAX-1:0][  T_MAX:0][GF_M-1:0] out_lambda_q,
-    output logic          [ILV_MAX-1:0][T_MAX-1:0][GF_M-1:0] out_omega_q,
-    output crs_hard_ctx_t [ILV_MAX-1:0]                      out_ctx_q,
-    output logic          [ILV_MAX-1:0][  T_W-1:0]           out_deg_q,
-    output logic          [ILV_MAX-1:0]                      out_prefail_q
+    input  logic                                               in_pop,
+    output logic                                               out_valid_q,
+    output logic          [ILV_MAX-1:0][  T_LIMIT:0][GF_M-1:0] out_lambda_q,
+    output logic          [ILV_MAX-1:0][T_LIMIT-1:0][GF_M-1:0] out_omega_q,
+    output crs_hard_ctx_t [ILV_MAX-1:0]                        out_ctx_q,
+    output logic          [ILV_MAX-1:0][    T_W-1:0]           out_deg_q,
+    output logic          [ILV_MAX-1:0]                        out_prefail_q
 );
 
   localparam int unsigned Depth = HARD_LATENCY / CW_MIN_CYCLES + 2;
@@ -32,7 +36,7 @@ module crs_chien_start
   localparam int unsigned ExpW = N_W + 1;
   localparam int unsigned ExpLowW = 5;
   localparam int unsigned ExpHighW = ExpW - ExpLowW;
-  localparam int unsigned Pow2Count = $clog2(T_MAX) + 1;
+  localparam int unsigned Pow2Count = $clog2(T_LIMIT) + 1;
   localparam longint Order = longint'(gf_order(GF_M));
 
   localparam int unsigned IlvValues = 3;
@@ -44,11 +48,11 @@ module crs_chien_start
   typedef sym_t [(1<<ExpHighW)-1:0] high_table_t;
 
   typedef struct packed {
-    logic [T_MAX:0][GF_M-1:0]   lambda;
-    logic [T_MAX-1:0][GF_M-1:0] omega;
-    crs_hard_ctx_t              ctx;
-    logic [T_W-1:0]             deg;
-    logic                       prefail;
+    logic [T_LIMIT:0][GF_M-1:0]   lambda;
+    logic [T_LIMIT-1:0][GF_M-1:0] omega;
+    crs_hard_ctx_t                ctx;
+    logic [T_W-1:0]               deg;
+    logic                         prefail;
   } entry_t;
 
   function automatic columns_t frobenius_columns(input int unsigned power);
@@ -155,14 +159,15 @@ module crs_chien_start
   sym_t                   gamma_high_s2;
   sym_t                   beta_s3;
   sym_t                   gamma_s3;
-  sym_t   [    T_MAX-1:0] omega_s4;
+  sym_t   [  T_LIMIT-1:0] omega_s4;
   sym_t   [Pow2Count-1:0] pow2_s4;
-  sym_t   [      T_MAX:1] pow_s5;
-  sym_t   [      T_MAX:1] pow_s6;
+  sym_t   [    T_LIMIT:1] pow_s5;
+  sym_t   [    T_LIMIT:1] pow_s6;
   entry_t                 start_entry;
 
   logic   [      T_W-1:0] in_deg;
   logic                   in_lambda_zero;
+  logic                   in_over_limit;
 
   // degree of lambda
   always_comb begin
@@ -174,6 +179,13 @@ module crs_chien_start
         in_lambda_zero = 1'b0;
       end
     end
+  end
+
+  // a build with fewer locator terms fails every locator of a higher degree
+  if (T_LIMIT < T_MAX) begin : g_limit
+    assign in_over_limit = in_deg > T_W'(T_LIMIT);
+  end else begin : g_no_limit
+    assign in_over_limit = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,11 +209,12 @@ module crs_chien_start
   // capture and failure screen
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      entry_s1.lambda <= in_lambda;
-      entry_s1.omega <= in_omega;
+      entry_s1.lambda <= in_lambda[T_LIMIT:0];
+      entry_s1.omega <= in_omega[T_LIMIT-1:0];
       entry_s1.ctx <= in_ctx;
       entry_s1.deg <= in_deg;
-      entry_s1.prefail <= (in_len > in_ctx.prof.t) || in_lambda_zero || (in_deg != in_len);
+      entry_s1.prefail <= (in_len > in_ctx.prof.t) || in_lambda_zero || (in_deg != in_len) ||
+          in_over_limit;
       sop_idx_s1 <= in_sop_idx;
     end
   end
@@ -253,7 +266,7 @@ module crs_chien_start
       for (int unsigned shift = 0; shift < Pow2Count; shift++) begin
         pow2_s4[shift] <= apply_columns(beta_s3, Pow2Columns[shift]);
       end
-      for (int unsigned term = 0; term < T_MAX; term++) begin
+      for (int unsigned term = 0; term < T_LIMIT; term++) begin
         omega_s4[term] <= mul(entry_s1.omega[term], gamma_s3);
       end
     end
@@ -262,7 +275,7 @@ module crs_chien_start
   // beta^k from the two lowest powers of two of k, then from the rest of k
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      for (int unsigned power = 1; power <= T_MAX; power++) begin
+      for (int unsigned power = 1; power <= T_LIMIT; power++) begin
         if (second_bit(power) < 0) begin
           pow_s5[power] <= pow2_s4[first_bit(power)];
         end else begin
@@ -274,7 +287,7 @@ module crs_chien_start
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
-      for (int unsigned power = 1; power <= T_MAX; power++) begin
+      for (int unsigned power = 1; power <= T_LIMIT; power++) begin
         if (rest_bits(power) == 0) begin
           pow_s6[power] <= pow_s5[power];
         end else begin
@@ -287,11 +300,11 @@ module crs_chien_start
   // starting values lambda_k beta^k and omega_k beta^(k + FCR)
   always_comb begin
     start_entry = entry_s1;
-    for (int unsigned term = 1; term <= T_MAX; term++) begin
+    for (int unsigned term = 1; term <= T_LIMIT; term++) begin
       start_entry.lambda[term] = mul(entry_s1.lambda[term], pow_s6[term]);
     end
     start_entry.omega[0] = omega_s4[0];
-    for (int unsigned term = 1; term < T_MAX; term++) begin
+    for (int unsigned term = 1; term < T_LIMIT; term++) begin
       start_entry.omega[term] = mul(omega_s4[term], pow_s6[term]);
     end
   end
