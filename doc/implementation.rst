@@ -525,6 +525,12 @@ H banks of ``crs_regs`` keep the extension limits of two sequences
 (``HDR_SEQS``). Their register stages stay, and only the paths over the
 corrections, lists or limits that are left out get shorter.
 
+The per-codeword state of ``crs_bm``, ``crs_encoder`` and ``crs_chien_forney``
+does not shrink with the beat, so these units also take a lower code limit
+(``PAR`` for the first two, ``T_LIMIT`` for ``crs_chien_forney``). Their stages
+stay, and the sums and selections over the parity symbols or locator terms
+are shorter than in the block.
+
 ``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
 modules inside them at a reduced count, instead of as glue beside
 ``crs_chase_lane`` and ``crs_hdr_ctx``. ``crs_chase`` keeps one solver lane
@@ -624,9 +630,12 @@ Layout settings
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4 (the first four of the
        21 corrections of a descriptor are applied)
    * - ``crs_chien_forney``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``T_LIMIT`` 4 (locators of degree 4 at most, 99,190 cells, still above
+       the size of a run)
    * - ``crs_encoder``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
+     - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``PAR`` 4 (t = 2, 27,427 cells)
    * - ``crs_lrs_select``
      - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 2, ``SLOTS`` 2 (lists for
        interleave depths up to 2)
