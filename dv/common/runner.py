@@ -29,6 +29,15 @@ SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
 TOP_OPTIONS = dict(public="ports", opt_fast="-O1")
 
 
+def top_options(build):
+    """Options of a top-level build.
+
+    The large build is not instrumented for coverage, to shorten its build and runs. Without its
+    data the report had the same lines and cover points and two fewer branches.
+    """
+    return dict(TOP_OPTIONS, coverage=build != "large")
+
+
 class BenchVerilator(Verilator):
     """Verilator whose rebuilds recompile only the C++ that changed."""
 
@@ -76,7 +85,8 @@ def ports(source):
     return re.findall(r"^\s*(?:input|output|inout)\b[^;]*?(\w+)\s*,?\s*$", header, re.M)
 
 
-def build(toplevel, sources, build_name, parameters=None, build_args=None, public="all", opt_fast=None):
+def build(toplevel, sources, build_name, parameters=None, build_args=None, public="all", opt_fast=None,
+          coverage=True):
     """Build a bench when stale, one process at a time per build folder.
 
     public is "all", "ports" (the toplevel's ports only) or a list of internal signals, each
@@ -99,7 +109,7 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None, publi
         "--x-initial", "unique",
         "-O2",
     ] + list(build_args or [])
-    if COVERAGE:
+    if COVERAGE and coverage:
         args += ["--coverage-line", "--coverage-user"]
 
     # benches that share a build wait for the one building it
@@ -134,9 +144,10 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None, publi
 
 
 def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, testcase=None,
-        seed=1, extra_env=None, build_args=None, public="all", opt_fast=None):
+        seed=1, extra_env=None, build_args=None, public="all", opt_fast=None, coverage=True):
     """Build (when stale) and run one cocotb module, failing on any failed test."""
-    runner, build_dir = build(toplevel, sources, build_name, parameters, build_args, public, opt_fast)
+    runner, build_dir = build(toplevel, sources, build_name, parameters, build_args, public, opt_fast,
+                              coverage)
 
     # each run has its own folder, so runs of one build can go in parallel
     sim_seed = int(SIM_SEED) if SIM_SEED else seed
@@ -145,7 +156,7 @@ def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, t
         name += f"-sim{sim_seed}"
     run_dir = build_dir / "runs" / name
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{sim_seed}"]
-    if COVERAGE:
+    if COVERAGE and coverage:
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         try:
             label = str(build_dir.resolve().relative_to(COVERAGE_DATA.parents[1]))

@@ -33,13 +33,13 @@ def sources():
 def run(build, module, testcase, seed=1, extra_env=None):
     runner.run("crs_rsfec_top", module, HERE, sources(), f"top_{build}", parameters=BUILDS[build],
                testcase=testcase, seed=seed, extra_env=ENV | {"CRS_BUILD": build} | (extra_env or {}),
-               **runner.TOP_OPTIONS)
+               **runner.top_options(build))
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_build(build):
     runner.build("crs_rsfec_top", sources(), f"top_{build}", parameters=BUILDS[build],
-                 **runner.TOP_OPTIONS)
+                 **runner.top_options(build))
 
 
 def test_large_line_rate():

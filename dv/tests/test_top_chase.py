@@ -30,7 +30,7 @@ def sources():
 def run(build, testcase, seed=1, module="top_chase", extra_env=None):
     runner.run("crs_rsfec_top", module, HERE, sources(), f"top_{build}",
                parameters=BUILDS[build], testcase=testcase, seed=seed,
-               extra_env=ENV | {"CRS_BUILD": build} | (extra_env or {}), **runner.TOP_OPTIONS)
+               extra_env=ENV | {"CRS_BUILD": build} | (extra_env or {}), **runner.top_options(build))
 
 
 def test_large_target_528():

@@ -28,7 +28,7 @@ def sources():
 def run(build, testcase, seed=1):
     runner.run("crs_rsfec_top", "top_interleave", HERE, sources(), f"top_{build}",
                parameters=BUILDS[build], testcase=testcase, seed=seed,
-               extra_env=ENV | {"CRS_BUILD": build}, **runner.TOP_OPTIONS)
+               extra_env=ENV | {"CRS_BUILD": build}, **runner.top_options(build))
 
 
 def test_large_target1_switches():
