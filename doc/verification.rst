@@ -80,6 +80,17 @@ Corner cases
        edges after the end of the first one's decode, and on the small build a
        three-beat header whose strobe comes five edges before its last beat)
      - none
+   * - A header while a profile with I = 2 or 4 is in force
+     - ``test_top_interleave.py::test_large_headers_in_blocks`` and
+       ``test_small_headers_in_blocks`` (``headers_in_blocks``). 4-way blocks
+       carry (15,9) headers between them and 2-way blocks (31,27) headers from
+       the other bank, at full rate with idle cycles inside blocks and
+       headers, while the transmit side runs under backpressure. Headers are
+       decoded, busy and overrun, one adopts the 2-way profile and one aborts
+       a 4-way block. On the small build a header ends in the beat where a
+       block starts and another is aborted by a block strobe. Three blocks
+       need the Chase engine, the last two with a header between them.
+     - none
    * - A full soft queue under reset
      - ``test_soft_queue.py`` (``reset_with_full_queue``, ``rst_n`` with all
        256 entries live, a merge held and a fetch in flight),

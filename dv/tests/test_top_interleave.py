@@ -3,6 +3,7 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
+ROOT = DV.parent
 
 for path in (DV / "model", DV, HERE):
     if str(path) not in sys.path:
@@ -11,7 +12,10 @@ for path in (DV / "model", DV, HERE):
 from common import runner  # noqa: E402
 
 # galois kernels break under assertion rewriting, so only the test modules are rewritten
-ENV = {"COCOTB_REWRITE_ASSERTION_FILES": "top_*.py"}
+ENV = {
+    "COCOTB_REWRITE_ASSERTION_FILES": "top_*.py",
+    "NUMBA_CACHE_DIR": str(ROOT / "build" / "hdr_dv" / "numba"),
+}
 
 BUILDS = {
     "large": dict(runner.LARGE, RESET_N=544, RESET_K=514, RESET_TAG=0),
@@ -71,6 +75,10 @@ def test_large_resets():
     run("large", "resets_in_block")
 
 
+def test_large_headers_in_blocks():
+    run("large", "headers_in_blocks")
+
+
 def test_small_target1_switches():
     run("small", "target1_switches")
 
@@ -109,3 +117,7 @@ def test_small_commit_latency():
 
 def test_small_resets():
     run("small", "resets_in_block")
+
+
+def test_small_headers_in_blocks():
+    run("small", "headers_in_blocks")

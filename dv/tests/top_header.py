@@ -89,8 +89,9 @@ class HeaderPlan:
         symbols = -(-self.code.bits // self.build.m)
         return -(-symbols // self.build.w)
 
-    def header(self, levels, label="", gaps=None):
-        """One header at symbol 0 of the next beat. Returns its record with the model's decode."""
+    def header(self, levels, label="", gaps=None, fill=True):
+        """One header at symbol 0 of the next beat. Returns its record with the model's decode.
+        Without fill, the last beat of a header longer than one beat is left open for a strobe."""
         m = self.build.m
         self.plan.filler()
         spare_bits = -(-self.code.bits // m) * m - self.code.bits
@@ -100,7 +101,8 @@ class HeaderPlan:
         record = self.plan.codeword(word=symbols, levels=per_symbol, kind=1, gaps=gaps)
 
         # a beat carries one strobe, so the rest of the header's last beat is filler
-        self.plan.filler()
+        if fill or self.beats() == 1:
+            self.plan.filler()
         result = decode(self.code, levels, self.settings)
         end = record["index"] + self.beats() - 1 + sum((gaps or {}).values())
         busy = CHECK_CYCLES if result.flag == RECEIVED else self.outside + result.cycles

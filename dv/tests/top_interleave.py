@@ -4,14 +4,19 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from crs_model import Profile
 from crs_model.chase import chase_decode
+from crs_model.header import RECEIVED, decode
+from crs_model.header_bench import TARGET
+from crs_model.header_codes import header_code
 from crs_model.profile import deinterleave
 from crs_model.regs import handover_edge
+from crs_model.rx_header import BankDescriptor, pack_header
 
 from tb import apb as regs
 from tb.fields import rx_out_user, slot_status, tx_out_user, unpack_symbols
 from tb.plan import Plan
 from tb.scoreboard import Scoreboard
 from tb.traffic import finish, seed_for, settle_and_read, setup
+from top_header import HeaderPlan, header_problems, noisy_words, program_bank
 
 COUNTER_READS = regs.COUNTERS + [regs.IRQ_STATUS]
 
@@ -827,3 +832,189 @@ async def resets_in_block(dut):
     following = next(m["profile"] for m in messages if m["start_edge"] > handover)
     assert all(profile == four for profile in before) and following == build.reset_profile, \
         f"transmit blocks started by the commit of edge {handover} under {before}, then {following}"
+
+
+def header_levels(code, count, seed):
+    """Header words at 5 dB by the model's outcome, each list longest search first, so that pop()
+    gives the word whose decode a few blocks cover."""
+    _, levels = noisy_words(code, count, 5.0, seed)
+    words = {}
+    for number, row in enumerate(levels):
+        result = decode(code, row, TARGET)
+        words.setdefault(result.flag_name, []).append((result.cycles, number, row))
+    return {flag: [row for _, _, row in sorted(rows, key=lambda item: item[:2], reverse=True)]
+            for flag, rows in words.items()}
+
+
+def use_bank(traffic, code):
+    traffic.code = code
+    traffic.outside = BankDescriptor.from_settings(code, traffic.settings).outside_search()
+
+
+def header_mix_plan(bench, coder, narrow, wide):
+    """4-way blocks under bank 0 with narrow headers between them, then 2-way blocks under bank 1
+    with wide headers, which span two beats on the small build. Each part opens with blocks whose
+    codewords all need the Chase engine."""
+    build, rng = bench.build, bench.rng
+    w, m = build.w, build.m
+    n = 11 * w
+    four = Profile(n, n - 32, 16, build.eta_max, 1, 1, 0xA1, 2)
+    two = Profile(n + 2 * w + 5, n + 2 * w - 27, 16, build.eta_max, 1, 2, 0xA2, 1)
+    narrow_words = header_levels(narrow, 200, 71)
+    wide_words = header_levels(wide, 100, 72)
+    traffic = HeaderPlan(bench, coder, build.reset_profile, narrow, TARGET)
+    plan, stream = traffic.plan, traffic.plan.stream
+    headers, aborted, good = [], [], []
+
+    def header(levels, label, **options):
+        headers.append(traffic.header(levels, label, **options))
+
+    def block(profile, gaps=None):
+        good.append(plan.block(errors=[rng.randint(0, profile.t) for _ in range(profile.depth)], gaps=gaps))
+
+    plan.commit(four, 8)
+    plan.idle(4)
+
+    # narrow headers among 4-way blocks, the first one in the beat after a Chase block
+    failing = [failing_block(plan, coder, four)]
+    header(narrow_words["valid"].pop(), "after the 4-way Chase block")
+    for number in range(31):
+        if number == 30:
+            traffic.wait_free()
+        block(four, spread_gaps(rng, 44, rng.randint(1, CW_GAP_MAX)) if number % 6 == 2 else None)
+        if number == 1:
+            traffic.wait_free()
+            header(narrow_words["valid"].pop(), "searched")
+        elif number == 6:
+            traffic.wait_free()
+            header(narrow_words["valid"].pop(), "searched, a busy header one block later")
+        elif number == 7:
+            header(narrow_words["valid"].pop(), "decoder busy")
+        elif number == 11:
+            # the next two headers end fewer than 11 cycles after this one
+            traffic.wait_free()
+            header(narrow_words["received"].pop(), "ahead of two overruns")
+            plan.idle(rng.randint(1, 4))
+            header(narrow_words["valid"].pop(), "overrun")
+            header(narrow_words["valid"].pop(), "overrun")
+        elif number == 14:
+            # a header strobe inside a 4-way block aborts it
+            traffic.wait_free()
+            words = [coder.codeword(four) for _ in range(4)]
+            stream.strobe()
+            stream.put([words[q % 4][q // 4] for q in range(rng.randint(3, 30) * w)])
+            aborted.append((0, four.tag, four.ilv))
+            header(narrow_words["valid"].pop(), "aborts a 4-way block")
+        elif number == 17:
+            traffic.wait_free()
+            header(narrow_words["low_confidence"].pop(), "low confidence, a long search")
+        elif number == 20:
+            plan.idle(rng.randint(1, 5))
+            header(narrow_words["received"].pop(), "between idle cycles, decoder busy")
+            plan.idle(rng.randint(1, 5))
+        elif number == 24:
+            header(narrow_words["valid"].pop(), "decoder busy")
+
+    # the header in the beat after the last 4-way block adopts the 2-way profile, committed at
+    # that block's last beat
+    plan.filler()
+    plan.commit(two, plan.index - 1)
+    use_bank(traffic, wide)
+    header(wide_words["received"].pop(), "adopts the 2-way profile", fill=False)
+
+    # two failing 2-way blocks with a header between them, then wide headers among 2-way blocks
+    failing.append(failing_block(plan, coder, two))
+    header(wide_words["valid"].pop(), "between 2-way Chase blocks")
+    failing.append(failing_block(plan, coder, two))
+    for number in range(12):
+        block(two, spread_gaps(rng, 26, rng.randint(1, CW_GAP_MAX)) if number == 5 else None)
+        if number == 0:
+            header(wide_words["valid"].pop(), "decoder busy", fill=False)
+        elif number == 3 and traffic.beats() > 1:
+            # a 2-way strobe in the second beat of a header aborts it
+            levels = wide_words["valid"].pop()
+            symbols, flat = pack_header(levels, m)
+            cut = rng.randint(1, len(symbols) - w - 1)
+            plan.filler()
+            stream.strobe(1)
+            stream.put(symbols[:w + cut], [flat[j * m:(j + 1) * m] for j in range(w + cut)])
+            aborted.append((1, two.tag, 0))
+        elif number == 8:
+            traffic.wait_free()
+            header(wide_words["received"].pop(), "idle cycles inside", gaps={1: 3} if traffic.beats() > 1 else None)
+        elif number in (9, 11):
+            header(wide_words["received"].pop(), "received", fill=False)
+    plan.filler()
+    return plan, headers, aborted, failing, good, (four, two)
+
+
+def check_headers(bench, board, plan, headers):
+    """Every planned header leaves as the model decodes it, as one codeword under the block
+    profile's tag. Returns the count of each model outcome."""
+    records = {record["start_edge"]: record for record in board.rx.headers.records()}
+    outcomes = {}
+    for header in headers:
+        profile = header["profile"]
+        name = f"header '{header['label']}' at index {header['index']} (tag {profile.tag}, I = {profile.depth})"
+        record = records.get(plan.start + header["index"])
+        assert record is not None, f"{name} opened no codeword"
+        problems = header_problems(bench, record)
+        first = bench.rx_out.get(plan.start + header["index"] + LATENCY)
+        start = rx_out_user(first[1]) if first else None
+        if start is None or not start["sop"] or start["sop_kind"] != 1 or start["sop_tag"] != profile.tag:
+            problems.append(f"start mark {start}")
+        end = bench.rx_out.get(record["end_edge"] + LATENCY)
+        if end is not None:
+            user = rx_out_user(end[1])
+            if user["eop_ilv"] or user["eop_tag"] != profile.tag:
+                problems.append(f"end with eop_ilv {user['eop_ilv']} tag {user['eop_tag']}")
+            if any(any(slot_status(user, slot).values()) for slot in range(1, 4)):
+                problems.append("eop_slot not zero")
+        assert not problems, f"{name}: {'; '.join(problems)}"
+        outcomes[record["outcome"]] = outcomes.get(record["outcome"], 0) + 1
+    return outcomes
+
+
+@cocotb.test()
+async def headers_in_blocks(dut):
+    bench, registers, coder = await setup(dut, seed_for(1111), 30000)
+    build, rng = bench.build, bench.rng
+    narrow, wide = header_code(15, 9), header_code(31, 27)
+    assert not (await program_bank(registers, 0, narrow, TARGET)).slverr, "bank 0 refused"
+    assert not (await program_bank(registers, 1, wide, TARGET)).slverr, "bank 1 refused"
+    await registers.write(regs.IRQ_ENABLE, 0xF)
+    plan, headers, aborted, failing, good, (four, two) = header_mix_plan(bench, coder, narrow, wide)
+
+    # the transmit side runs beside it, with input gaps and output backpressure
+    bench.tx_pause(0.2, 0.3)
+    feeding = True
+
+    async def feed():
+        while feeding:
+            if bench.tx_source.count() < 2:
+                bench.tx_send(random_symbols(bench, 8))
+            await RisingEdge(dut.clk)
+
+    feeder = cocotb.start_soon(feed())
+    await plan.run(registers)
+    await bench.rx_drain()
+    feeding = False
+    await feeder
+    await tx_quiet(bench)
+    board = await finish(bench, registers, coder)
+    plan.check_edges()
+
+    check_rescues(plan, failing)
+    check_blocks(plan, good, "among headers")
+    outcomes = check_headers(bench, board, plan, headers)
+    seen = [(user["abort_kind"], user["abort_tag"], user["abort_ilv"])
+            for user in (rx_out_user(raw) for _, (_, raw) in sorted(bench.rx_out.items())) if user["abort"]]
+    tx_tags = {tx_out_user(raw)["tag"] for _, _, raw in bench.tx_out if tx_out_user(raw)["sop"]}
+    bench.log.info(f"headers in blocks: {len(headers)} headers {outcomes}, aborts {seen}, "
+                   f"{len(good)} blocks decoded, {len(failing)} Chase blocks, "
+                   f"{len(bench.tx_out)} transmit beats with tags {sorted(tx_tags)}")
+    assert seen == aborted, f"aborts (kind, tag, ilv) {seen}, planned {aborted}"
+    searched = sum(outcomes.get(name, 0) for name in ("valid", "low_confidence", "failure"))
+    assert searched >= 4 and outcomes.get("received", 0) >= 3, f"header outcomes {outcomes}"
+    assert outcomes.get("busy", 0) >= 2 and outcomes.get("overrun", 0) >= 2, f"header outcomes {outcomes}"
+    assert {four.tag, two.tag} <= tx_tags, f"transmit blocks carried tags {sorted(tx_tags)}"

@@ -277,13 +277,10 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   soft-queue bench alone (verification document, section Soft overload). The
   headers of the soft overload test use all 4,096 extensions of the global
   count, but a legal bank never has a request refused by it.
-- The interleaving tests send headers only under profiles of one codeword, so
-  a header arriving while an interleaved profile is in force (a header is
-  always one codeword, and an aborted one reports `abort_ilv` 0) is not
-  exercised at the top level. After `rst_n` alone the first checked accesses
-  are a waiting receive strobe and a transmit message, and `STATUS` is not
-  read in the first cycle of `s_axis_rx_tready`, because the specification
-  reloads the profile only before tready rises.
+- After `rst_n` alone the first checked accesses are a waiting receive strobe
+  and a transmit message, and `STATUS` is not read in the first cycle of
+  `s_axis_rx_tready`, because the specification reloads the profile only
+  before tready rises.
 - Each Fano context reads H through two ports so that the wide read stays out
   of the move loop, which makes a context about 44% larger than with one port.
 - `bash .ci/run` no longer fits two cores. On two cores kept free of the
