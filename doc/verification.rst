@@ -179,6 +179,11 @@ first cycle in which the port accepts one after the reset ends.
        cycle of ``s_axis_rx_tready`` and decoded under the last committed
        profile. ``test_large_reset_in_search``: the next headers wait on the
        bus for tready and decode normally.
+       ``test_top.py::test_large_status_after_rst_n`` and
+       ``test_small_status_after_rst_n`` (``status_after_rst_n``): with a
+       commit pending on each side at the assertion, ``STATUS`` is read two
+       edges after it and at every second edge from the first edge after the
+       release (the second edge in the second reset), then ``CNT_CW``.
    * - ``rst_n``, transmit
      - ``test_top.py::test_large_tx_resets`` (``resets``, twice in
        mid-message under random backpressure and a committed profile other

@@ -1,8 +1,10 @@
 import math
 import os
 
+import cocotb
 from cocotb.triggers import ClockCycles
 from crs_model import Build, Profile, RsCode
+from crs_model.regs import release_edge
 
 from .apb import COUNTERS, IRQ_STATUS, STATUS, Registers
 from .scoreboard import Scoreboard
@@ -81,6 +83,26 @@ async def settle_and_read(bench, registers, settle=1100):
     for address in COUNTERS + [IRQ_STATUS, STATUS]:
         await registers.read(address)
     await ClockCycles(bench.dut.clk, 2)
+
+
+async def release_and_read(bench, registers, record, addresses, delay=0):
+    """Release a reset and queue reads back to back, the first one completing `delay` edges after
+    the first edge that follows the release inside the block. Returns a task that gives the
+    read records once the last one has completed."""
+    await bench.reset_release(record)
+    if delay:
+        await bench.falling_after(record.release - 1 + delay)
+    counts = registers.queue([(False, address, 0, 0xF) for address in addresses])
+    first = release_edge(record.release) + 1 + delay
+
+    async def collect():
+        reads = [await bench.apb_done(count) for count in counts]
+        if reads[0].edge != first:
+            raise AssertionError(f"read after the release of {record.name} completed at edge "
+                                 f"{reads[0].edge}, planned for {first}")
+        return reads
+
+    return cocotb.start_soon(collect())
 
 
 async def finish(bench, registers, coder, settle=1100, check_tx=True):

@@ -154,6 +154,10 @@ def test_large_status_after_presetn():
     run("large", "top_profiles", "status_after_presetn")
 
 
+def test_large_status_after_rst_n():
+    run("large", "top_profiles", "status_after_rst_n")
+
+
 def test_large_profile_presetn_handover():
     run("large", "top_profiles", "presetn_handover_edge")
 
@@ -180,3 +184,7 @@ def test_small_profile_presetn():
 
 def test_small_profile_latency():
     run("small", "top_profiles", "commit_latency_phases")
+
+
+def test_small_status_after_rst_n():
+    run("small", "top_profiles", "status_after_rst_n")

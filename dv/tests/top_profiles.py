@@ -1,13 +1,13 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 from crs_model import Profile
-from crs_model.regs import handover_edge
+from crs_model.regs import handover_edge, release_edge
 
 from tb import apb as regs
 from tb.fields import rx_out_user
 from tb.plan import Plan
-from tb.traffic import finish, random_profile, seed_for, setup
-from top_tx import tx_codewords
+from tb.traffic import finish, random_profile, release_and_read, seed_for, setup
+from top_tx import TxTraffic, tx_codewords, tx_quiet, until
 
 LATENCY = 1024
 BOTH = regs.COMMIT_RX | regs.COMMIT_TX
@@ -753,6 +753,93 @@ async def status_after_presetn(dut):
     counter_reads(bench)
     assert read.data >> 16 & 3 == 3, f"STATUS 0x{read.data:x} in the first cycle after presetn shows no pending profile"
     assert board.tx.messages(), "no transmit traffic"
+
+
+def status_problems(resets):
+    """STATUS reads after each rst_n that differ from the last committed profiles with nothing
+    pending, with their edges counted from the release E inside the block. A profile taken before
+    tready rises shows from the edge after the first cycle of tready, so reads from the later of
+    those edges on are fixed without the proposed text."""
+    problems = []
+    for record, reads, rx_ready, tx_ready, rx_profile, tx_profile in resets:
+        release = release_edge(record.release)
+        expected = rx_profile.tag | tx_profile.tag << 8
+        wrong = [f"0x{read.data & 0x3FFFF:05x} at E {read.edge - release:+d}" for read in reads
+                 if read.addr == regs.STATUS and read.data & 0x3FFFF != expected]
+        if wrong:
+            problems.append(f"rst_n from edge {record.first} to E = {release} (receive tready at E "
+                            f"{rx_ready - release:+d}, transmit at E {tx_ready - release:+d}, reads "
+                            f"fixed from E {max(rx_ready, tx_ready) + 1 - release:+d}): STATUS "
+                            f"{', '.join(wrong)}, expected 0x{expected:05x}")
+    return problems
+
+
+@cocotb.test()
+async def status_after_rst_n(dut):
+    bench, registers, coder = await setup(dut, seed_for(1109), 30000)
+    build, rng = bench.build, bench.rng
+    first = random_profile(build, rng, 0x61, n=build.n_max, soft_en=0)
+    await registers.commit(first)
+    await ClockCycles(dut.clk, 4)
+    traffic = TxTraffic(bench)
+    rx_profile = first
+    resets = []
+    for number in range(2):
+        plan = Plan(bench, coder, rx_profile)
+        for _ in range(10):
+            plan.codeword(errors=rng.randint(0, rx_profile.t))
+        plan.filler()
+        await plan.run(registers)
+
+        # a transmit commit while m_axis_tx_tready holds an open message, then a receive commit
+        # at the start of a codeword, both still pending at rst_n
+        await bench.edge_at(plan.start + plan.codewords[2]["index"])
+        traffic.hold = True
+        await until(bench, lambda: all(traffic.held(bench.now() - j) for j in range(1, 4)), 64, "held output")
+        tx_profile = random_profile(build, rng, 0x62 + 2 * number, soft_en=0)
+        await registers.commit(tx_profile, regs.COMMIT_TX)
+        starts = [plan.start + record["index"] for record in plan.codewords]
+        await bench.edge_at(next(edge for edge in starts if edge > bench.now() + 2) + 1)
+        rx_profile = random_profile(build, rng, 0x63 + 2 * number, n=build.n_max, soft_en=0)
+        await registers.commit(rx_profile, regs.COMMIT_RX)
+        pending = await registers.read(regs.STATUS)
+        assert pending.data >> 16 & 3 == 3, f"STATUS 0x{pending.data:x} before rst_n shows no pending commit"
+
+        # rst_n alone, STATUS read in it and at every second edge from the first after it ends,
+        # two codewords waiting on the bus for tready
+        after = Plan(bench, coder, rx_profile, lead=0)
+        for _ in range(2):
+            after.codeword(errors=rng.randint(0, rx_profile.t))
+        after.filler()
+        record = await bench.reset_assert("rst_n")
+        bench.rx_replace(after.stream.cycles())
+        (inside,) = registers.queue([(False, regs.STATUS, 0, 0xF)])
+        await ClockCycles(dut.clk, 2)
+        traffic.hold = False
+        await ClockCycles(dut.clk, rng.randint(1, 6))
+        reads = await release_and_read(bench, registers, record, [regs.STATUS] * 5 + [regs.CNT_CW],
+                                       delay=number)
+        reads = [await bench.apb_done(inside)] + await reads
+        await bench.rx_drain()
+        rx_ready = max(e for e in bench.rx_ready_low if e >= record.first) + 1
+        tx_ready = min(e for e in traffic.levels["in_ready"] if e >= record.first)
+        assert reads[0].edge == record.first + 2, f"STATUS read in rst_n completed at edge {reads[0].edge}"
+        resets.append((record, reads, rx_ready, tx_ready, rx_profile, tx_profile))
+        await ClockCycles(dut.clk, 200)
+
+    traffic.feeding = False
+    await tx_quiet(bench)
+    failure = None
+    try:
+        await finish(bench, registers, coder)
+    except AssertionError as error:
+        failure = error
+    problems = status_problems(resets)
+    for text in problems:
+        bench.log.error(text)
+    assert not problems, problems[0]
+    if failure:
+        raise failure
 
 
 async def start_plan_at(bench, plan, edge):
