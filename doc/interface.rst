@@ -641,11 +641,12 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - RO
      - [7:0] receive current tag, [15:8] transmit current tag, [16] receive
        pending, [17] transmit pending, [18] bank 0 valid, [19] bank 1 valid.
-       Bits 17:0 show the datapaths' own state and have no reset value of their
-       own. A read that completes at edge r shows the adoptions of edge
-       r − 2 and earlier, the receive side's commits of edge r − 2 and
-       earlier and the transmit side's commits of edge r − 3 and earlier
-       (see Profiles for the edge of an adoption).
+       Bits 17:0 show the datapaths' own state, or the committed profiles
+       while ``rst_n`` holds the datapaths (see Resets), and have no reset
+       value of their own. A read that completes at edge r shows the
+       adoptions of edge r − 2 and earlier, the receive side's commits of edge
+       r − 2 and earlier and the transmit side's commits of edge r − 3 and
+       earlier (see Profiles for the edge of an adoption).
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
@@ -820,8 +821,12 @@ and counts as released, because the output's valid flag is also the event of
 the counters, which must not change between edges. Both input treadies are low during
 the reset. After the release each datapath takes the last committed profile of
 its direction (the reset profile if none was committed) as its current profile,
-before its tready rises, and nothing is pending. Registers and counters
-survive ``rst_n``.
+before its tready rises, and nothing is pending. ``STATUS`` shows this state
+from the first edge A at which ``rst_n`` is sampled low. A read that completes
+at edge A + 2 or later returns the last committed tag of each direction as the
+current tag with both pending bits clear, inside the reset, in the cycles
+after its release and until the next commit or adoption. Registers and
+counters survive ``rst_n``.
 
 ``presetn`` resets the register block alone. The shadow profile returns to the
 reset profile, counters and interrupt status clear, and ``apb_pready`` is low
