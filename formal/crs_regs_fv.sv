@@ -2,6 +2,7 @@ module crs_regs_fv
   import crs_pkg::*;
 (
     input logic clk,
+    input logic dp_rst_edge_n,
 
     input logic                  apb_psel,
     input logic                  apb_penable,
@@ -58,6 +59,7 @@ module crs_regs_fv
       .clk                     (clk),
       .rst_n                   (rst_n),
       .rst_edge_n              (rst_n),
+      .dp_rst_edge_n           (dp_rst_edge_n),
       .apb_psel                (apb_psel),
       .apb_penable             (apb_penable),
       .apb_pwrite              (apb_pwrite),
@@ -109,6 +111,15 @@ module crs_regs_fv
     enc_prof_q   <= enc_prof;
   end
 
+  // committed tags as STATUS shows them while the datapaths are in reset
+  logic             dp_reset_q;
+  logic [TAG_W-1:0] enc_tag_q;
+
+  always_ff @(posedge clk) begin
+    dp_reset_q <= !dp_rst_edge_n;
+    enc_tag_q  <= enc_prof_q.tag;
+  end
+
   always_comb begin
     if (rst_n) begin
       assert (front_commit == (boot_q || commit_done_q[0]));
@@ -118,6 +129,8 @@ module crs_regs_fv
       if (!boot_q && front_commit) assert (depth_ok(front_prof));
       if (!boot_q && enc_commit) assert (depth_ok(enc_prof));
       if (dut.shadow_ok_q) assert (depth_ok(dut.shadow_q));
+      if (!first_q && dp_reset_q)
+        assert (dut.status_rd[17:0] == {2'b00, enc_tag_q, front_prof_q.tag});
     end
   end
 

@@ -10,6 +10,7 @@ module crs_regs_chk
     input logic clk,
     input logic rst_n,
     input logic rst_edge_n,
+    input logic dp_rst_edge_n,
 
     input logic                  apb_psel,
     input logic                  apb_penable,
@@ -26,12 +27,13 @@ module crs_regs_chk
     input crs_profile_t regs_enc_prof_q,
     input logic         irq,
 
-    input crs_profile_t                            shadow_q,
-    input logic                                    boot_done_q,
-    input logic         [CNT_NUM-1:0]              cnt_clear,
-    input logic         [CNT_NUM-1:0][COUNT_W-1:0] cnt_now,
-    input logic         [        3:0]              irq_status_q,
-    input logic         [        3:0]              irq_enable_q
+    input crs_profile_t                               shadow_q,
+    input logic                                       boot_done_q,
+    input logic         [   CNT_NUM-1:0]              cnt_clear,
+    input logic         [   CNT_NUM-1:0][COUNT_W-1:0] cnt_now,
+    input logic         [           3:0]              irq_status_q,
+    input logic         [           3:0]              irq_enable_q,
+    input logic         [APB_DATA_W-1:0]              status_rd
 );
 
   // The first evaluation in Verilator can show a clock edge at time zero on the random initial
@@ -74,6 +76,7 @@ module crs_regs_chk
   crs_profile_t                               shadow_prev;
   crs_profile_t                               front_prof_prev;
   crs_profile_t                               enc_prof_prev;
+  logic         [     TAG_W-1:0]              enc_tag_prev2;
   logic         [   CNT_NUM-1:0]              cnt_clear_prev;
   logic         [   CNT_NUM-1:0][COUNT_W-1:0] cnt_prev;
 
@@ -97,6 +100,7 @@ module crs_regs_chk
     shadow_prev <= shadow_q;
     front_prof_prev <= regs_front_prof_q;
     enc_prof_prev <= regs_enc_prof_q;
+    enc_tag_prev2 <= enc_prof_prev.tag;
     cnt_clear_prev <= cnt_clear;
     cnt_prev <= cnt_now;
   end
@@ -142,6 +146,11 @@ module crs_regs_chk
   a_enc_commit_pulse :
   assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       enc_commit_done |=> regs_enc_commit_q && (regs_enc_prof_q == shadow_prev));
+
+  // STATUS while the datapaths are in rst_n
+  a_status_in_datapath_reset :
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
+      !dp_rst_edge_n |=> status_rd[17:0] == {2'b00, enc_tag_prev2, front_prof_prev.tag});
 
   // a committed block fits in 64 beats
   function automatic logic depth_ok(input crs_profile_t prof);
@@ -207,6 +216,7 @@ bind crs_regs crs_regs_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .rst_edge_n         (rst_edge_n),
+    .dp_rst_edge_n      (dp_rst_edge_n),
     .apb_psel           (apb_psel),
     .apb_penable        (apb_penable),
     .apb_pwrite         (apb_pwrite),
@@ -225,6 +235,7 @@ bind crs_regs crs_regs_chk #(
     .cnt_clear          (cnt_clear),
     .cnt_now            (cnt_now),
     .irq_status_q       (irq_status_q),
-    .irq_enable_q       (irq_enable_q)
+    .irq_enable_q       (irq_enable_q),
+    .status_rd          (status_rd)
 );
 // verilator lint_on SYNCASYNCNET

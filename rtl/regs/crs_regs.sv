@@ -21,6 +21,7 @@ module crs_regs
     input logic clk,
     input logic rst_n,
     input logic rst_edge_n,
+    input logic dp_rst_edge_n,
 
     input  logic                  apb_psel,
     input  logic                  apb_penable,
@@ -454,6 +455,34 @@ module crs_regs
     end
   end
 
+  // STATUS while the datapaths are in rst_n
+  // The datapaths' status copies are cleared by dp_rst_edge_n and load again at
+  // the first edge after its release, where status_live_q sets. Until then STATUS
+  // shows the last committed tag of each direction with nothing pending. The tags
+  // pass one (receive) or two (transmit) flops, as a commit takes that much
+  // longer to reach the datapath copies.
+  logic                        status_live_q;
+  logic [TAG_W-1:0]            front_tag_q;
+  logic [      1:0][TAG_W-1:0] enc_tag_q;
+
+  always_ff @(posedge clk or negedge dp_rst_edge_n) begin
+    if (!dp_rst_edge_n) begin
+      status_live_q <= 1'b0;
+    end else if (!status_live_q) begin
+      status_live_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_edge_n) begin
+    if (!rst_edge_n) begin
+      front_tag_q <= RESET_PROFILE.tag;
+      enc_tag_q   <= {2{RESET_PROFILE.tag}};
+    end else begin
+      front_tag_q <= regs_front_prof_q.tag;
+      enc_tag_q   <= {enc_tag_q[0], regs_enc_prof_q.tag};
+    end
+  end
+
   // codeword status of the event beat
   // Codeword 0 of a block reports in the base fields, the others in their slots.
   crs_slot_status_t [ILV_MAX-1:0]            evt_cw;
@@ -613,10 +642,10 @@ module crs_regs
   assign status_rd = '{
           pad: '0,
           bank_valid: regs_front_hbank_valid_q,
-          tx_pend: enc_regs_pend_q,
-          rx_pend: front_regs_pend_q,
-          tx_tag: enc_regs_cur_tag_q,
-          rx_tag: front_regs_cur_tag_q
+          tx_pend: status_live_q && enc_regs_pend_q,
+          rx_pend: status_live_q && front_regs_pend_q,
+          tx_tag: status_live_q ? enc_regs_cur_tag_q : enc_tag_q[1],
+          rx_tag: status_live_q ? front_regs_cur_tag_q : front_tag_q
       };
 
   always_comb begin

@@ -114,6 +114,7 @@ module crs_rsfec_top
       .clk                     (clk),
       .rst_n                   (apb_rst_n),
       .rst_edge_n              (apb_rst_edge_n),
+      .dp_rst_edge_n           (dp_rst_edge_n),
       .apb_psel                (apb_psel),
       .apb_penable             (apb_penable),
       .apb_pwrite              (apb_pwrite),

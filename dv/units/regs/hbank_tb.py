@@ -44,6 +44,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.rst_edge_n.value = 0
+        dut.dp_rst_edge_n.value = 0
         dut.out_regs_evt_valid_q.value = 0
         dut.out_regs_evt_q.value = 0
         dut.front_regs_cur_tag_q.value = 0
@@ -60,6 +61,7 @@ class Bench:
         cocotb.start_soon(self.monitor())
         await self.idle(3)
         await self.release()
+        dut.dp_rst_edge_n.value = 1
         await self.idle(3)
 
     async def monitor(self):

@@ -197,6 +197,7 @@ class Sample:
     """Inputs of one cycle, as the next rising edge sees them."""
     rst_n: int
     rst_edge_n: int
+    dp_rst_edge_n: int
     psel: int
     penable: int
     pwrite: int
@@ -232,6 +233,7 @@ class RegsModel:
         self.reset_prof = reset_prof
         self.reset_apb_domain()
         self.reset_edge_domain()
+        self.status_live = 0
         self.cover = dict(clear_evt=0, read_evt=0, w1c_set=0, irq_rise=0, irq_fall=0,
                           commit_ok=0, commit_refused=0, saturated=0)
 
@@ -249,6 +251,9 @@ class RegsModel:
         self.enc_commit = 0
         self.front_prof = self.reset_prof
         self.enc_prof = self.reset_prof
+        # committed tags as STATUS shows them while the datapaths are in reset
+        self.front_tag = self.reset_prof.tag
+        self.enc_tags = [self.reset_prof.tag] * 2
 
     def read_word(self, addr, s):
         b = self.build
@@ -261,6 +266,8 @@ class RegsModel:
         if addr == PROF_CTL:
             return self.shadow.ctl_word()
         if addr == STATUS:
+            if not self.status_live:
+                return self.front_tag | (self.enc_tags[1] << 8)
             return s.front_tag | (s.enc_tag << 8) | (s.front_pend << 16) | (s.enc_pend << 17)
         if addr == IRQ_STATUS:
             return self.irq_status
@@ -276,6 +283,8 @@ class RegsModel:
             self.reset_apb_domain()
         if not s.rst_edge_n:
             self.reset_edge_domain()
+        if not s.dp_rst_edge_n:
+            self.status_live = 0
 
         access = int(bool(s.psel and s.penable and self.pready))
         mask = strobe_mask(s.pstrb)
@@ -353,7 +362,11 @@ class RegsModel:
             self.cover["irq_fall"] += int(irq_before and not irq_after)
 
         # datapath-side flops
+        if s.dp_rst_edge_n:
+            self.status_live = 1
         if s.rst_edge_n:
+            self.front_tag = self.front_prof.tag
+            self.enc_tags = [self.enc_prof.tag, self.enc_tags[0]]
             self.front_commit = int(bool(front_load or not self.boot_done))
             self.enc_commit = int(bool(enc_load or not self.boot_done))
             self.boot_done = 1

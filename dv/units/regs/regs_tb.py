@@ -39,6 +39,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.rst_edge_n.value = 0
+        dut.dp_rst_edge_n.value = 0
         dut.out_regs_evt_valid_q.value = 0
         dut.out_regs_evt_q.value = 0
         dut.front_regs_cur_tag_q.value = 0
@@ -57,6 +58,7 @@ class Bench:
         for _ in range(4):
             await RisingEdge(dut.clk)
         await self.release()
+        dut.dp_rst_edge_n.value = 1
         for _ in range(3):
             await RisingEdge(dut.clk)
 
@@ -73,6 +75,15 @@ class Bench:
         self.dut.rst_n.value = 1
         await RisingEdge(self.dut.clk)
         self.dut.rst_edge_n.value = 1
+
+    # rst_n of the datapaths, seen here only through its edge-aligned copy
+    async def assert_datapath_reset(self):
+        await RisingEdge(self.dut.clk)
+        self.dut.dp_rst_edge_n.value = 0
+
+    async def release_datapath(self):
+        await RisingEdge(self.dut.clk)
+        self.dut.dp_rst_edge_n.value = 1
 
     # receive output events and datapath status
     def random_event(self):
@@ -146,6 +157,7 @@ class Bench:
             await FallingEdge(dut.clk)
             s = rm.Sample(
                 rst_n=int(dut.rst_n.value), rst_edge_n=int(dut.rst_edge_n.value),
+                dp_rst_edge_n=int(dut.dp_rst_edge_n.value),
                 psel=int(dut.apb_psel.value), penable=int(dut.apb_penable.value),
                 pwrite=int(dut.apb_pwrite.value), paddr=int(dut.apb_paddr.value),
                 pwdata=int(dut.apb_pwdata.value), pstrb=int(dut.apb_pstrb.value),
@@ -573,6 +585,72 @@ async def presetn_mid_traffic(dut):
 
     # pready low over every reset cycle
     assert all(not r["pready"] for r in tb.history if not r["sample"].rst_n)
+
+
+@cocotb.test()
+async def status_datapath_reset(dut):
+    """STATUS shows the committed tags with nothing pending while the datapaths are in reset."""
+    tb = await Bench.create(dut)
+    rng = tb.rng
+    reset_t = tb.reset_prof.t
+    w = tb.build["BEAT_SYMS"]
+    tb.status_inputs_random = True
+
+    def valid_profile():
+        n = rng.randint(11 * w, tb.build["N_MAX"])
+        return rm.Profile(n=n, k=n - 2 * reset_t, t=reset_t, tag=rng.getrandbits(8))
+
+    async def traffic(stop):
+        while not stop[0]:
+            if tb.apb.count_tx < 2:
+                choice = rng.random()
+                if choice < 0.6:
+                    tb.apb.read_nowait(rm.STATUS)
+                elif choice < 0.8:
+                    prof = valid_profile()
+                    tb.apb.write_nowait(rm.PROF_NK, prof.nk_word())
+                    tb.apb.write_nowait(rm.PROF_CTL, prof.ctl_word())
+                else:
+                    tb.apb.write_nowait(rm.COMMIT, rng.randint(1, 3))
+            await RisingEdge(dut.clk)
+
+    # random commits and STATUS reads across datapath resets, now and then with presetn inside
+    stop = [False]
+    task = cocotb.start_soon(traffic(stop))
+    for number in range(12):
+        await tb.idle(rng.randint(10, 60))
+        await tb.assert_datapath_reset()
+        await tb.idle(rng.randint(0, 8))
+        if number % 4 == 3:
+            await tb.assert_reset()
+            await tb.idle(rng.randint(2, 6))
+            await tb.release()
+        await tb.idle(rng.randint(0, 8))
+        await tb.release_datapath()
+    stop[0] = True
+    await task
+    await tb.apb.wait()
+
+    # without commits, every read from the second edge of the reset on
+    for hold in range(2, 6):
+        await tb.idle(4)
+        mark = tb.mark()
+        await tb.assert_datapath_reset()
+        await tb.idle(hold - 1)
+        front, enc = tb.model.front_prof.tag, tb.model.enc_prof.tag
+        for _ in range(3):
+            tb.apb.read_nowait(rm.STATUS)
+        await tb.release_datapath()
+        await tb.apb.wait()
+        await tb.idle(3)
+        asserted = mark + 1
+        released = next(r["cycle"] for r in tb.history[asserted:] if r["sample"].dp_rst_edge_n)
+        reads = [r for r in tb.accesses(mark, rm.STATUS) if r["cycle"] >= asserted + 1]
+        assert reads, "no STATUS read in the datapath reset"
+        for r in reads:
+            if r["cycle"] <= released:
+                assert r["prdata"] & 0x3FFFF == front | enc << 8, (
+                    f"cycle {r['cycle']}: STATUS 0x{r['prdata']:05x} in the datapath reset")
 
 
 @cocotb.test()

@@ -277,14 +277,6 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   soft-queue bench alone (verification document, section Soft overload). The
   headers of the soft overload test use all 4,096 extensions of the global
   count, but a legal bank never has a request refused by it.
-- While `rst_n` is asserted, and in reads that complete at the first and
-  second edges after its release inside the block, `STATUS` shows tag 0 and
-  nothing pending for both directions, and from the third edge the last
-  committed profiles. The specification fixes only the reads from the edge
-  after the first cycle of `s_axis_rx_tready`, which comes three edges after
-  the release. The model shows the last committed profiles from the second
-  edge after the assertion, so `test_large_status_after_rst_n` and
-  `test_small_status_after_rst_n` fail.
 - Each Fano context reads H through two ports so that the wide read stays out
   of the move loop, which makes a context about 44% larger than with one port.
 - `bash .ci/run` no longer fits two cores. On two cores kept free of the
