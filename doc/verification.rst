@@ -595,8 +595,12 @@ checked by the soft-queue bench alone (``test_soft_queue.py``,
 Coverage
 --------
 
-Every bench is built with Verilator line and user coverage, so the figures
-come from the same builds and runs as ``make test``. ``make coverage`` merges
+Every bench except the large top-level build is built with Verilator line
+and user coverage, so the figures come from the same builds and runs as
+``make test``. The large top-level build is left uninstrumented because its
+build is the longest of the suite. Merged without its data, the coverage of a
+full run kept every covered line and every cover point hit and lost two of
+4,768 covered branch arms. ``make coverage`` merges
 the data files of the last ``make test`` and reports, per module of the
 shipped RTL, covered lines and covered branch arms. Lines that only run at
 elaboration (constant functions) are excluded, each with its reason in

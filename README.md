@@ -97,10 +97,13 @@ tests watch. The large one keeps every signal public, because with only those
 strobes its C++ grows by half and compiles longer than its faster run saves.
 The Verilator run-time library is compiled once for each set of compiler
 options and copied into the other benches (`dv/common/objcache.py`), and a
-rebuild recompiles only the C++ files that Verilator changed. Every bench is
-built with Verilator line and user coverage, and every run leaves its own data
-file, so `make coverage` only merges and reports the data of the last
-`make test`. Exclusions from the line and branch figures are listed
+rebuild recompiles only the C++ files that Verilator changed. Every bench but
+the large top-level build is built with Verilator line and user coverage, and
+every run leaves its own data file, so `make coverage` only merges and reports
+the data of the last `make test`. Without the large top-level build's data the
+report of a full run had the same lines and cover points and two fewer
+branches (4,766 of 4,812 instead of 4,768), so that build is left
+uninstrumented to shorten its build and runs. Exclusions from the line and branch figures are listed
 with a reason in `dv/coverage_report/exclusions.tsv`, and units allowed without
 figures in `dv/coverage_report/misses.tsv`.
 
