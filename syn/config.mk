@@ -79,7 +79,7 @@ PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4 CORR_LIMIT 4
 # 127,379 cells at 48 symbols a beat, 58,129 at 4, the least that interleaving
 # allows. The sums of four codeword slots and the queue of eight syndrome sets
 # do not shrink with the beat.
-PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 32 GF_POLY 1033 FCR 1 CTX_W 61
+PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 8 GF_POLY 1033 FCR 1 CTX_W 61
 
 # 210,383 cells at 4 symbols a beat, the least that interleaving allows, and
 # 99,190 with locators of degree 4 at most (T_LIMIT 4, t = 4 as for crs_bm).
