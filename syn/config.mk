@@ -44,7 +44,7 @@ endif
 PARAMS_crs_rsfec_top = GF_M 10 BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_POLY 1033 FCR 1 RESET_N 544 RESET_K 514
 PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10
 PARAMS_crs_rx_front = GF_M 10 BEAT_SYMS 48 N_MAX 1023
-PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 48 PAR 32 GF_POLY 1033 FCR 1 CTX_W 61
+PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 48 PAR 32 GF_POLY 1033 FCR 1 CTX_W 61 OUT_GAP 11
 PARAMS_crs_bm = GF_M 10 GF_POLY 1033 PAR 32 STAGES 3 ITER_PER_STAGE 11 CTX_W 61
 PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 48 N_MAX 1023 GF_POLY 1033 FCR 1
 PARAMS_crs_delay_buffer = GF_M 10 BEAT_SYMS 48 LATENCY 1012
@@ -79,7 +79,7 @@ PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4 CORR_LIMIT 4
 # 127,379 cells at 48 symbols a beat, 58,129 at 4, the least that interleaving
 # allows. The sums of four codeword slots and the queue of eight syndrome sets
 # do not shrink with the beat.
-PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 8 GF_POLY 1033 FCR 1 CTX_W 61
+PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 8 GF_POLY 1033 FCR 1 CTX_W 61 OUT_GAP 11
 
 # 210,383 cells at 4 symbols a beat, the least that interleaving allows, and
 # 99,190 with locators of degree 4 at most (T_LIMIT 4, t = 4 as for crs_bm).
