@@ -624,8 +624,8 @@ Layout settings
    * - ``crs_rx_front``
      - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``N_MAX`` 1023
    * - ``crs_syndrome``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 32, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``CTX_W`` 57
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 8, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``CTX_W`` 61, ``OUT_GAP`` 11 (t = 4)
    * - ``crs_rx_out``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4 (the first four of the
        21 corrections of a descriptor are applied)
@@ -641,7 +641,7 @@ Layout settings
        interleave depths up to 2)
    * - ``crs_bm``
      - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 8, ``STAGES`` 3,
-       ``ITER_PER_STAGE`` 4, ``CTX_W`` 57 (t = 4, the code limit of the block
+       ``ITER_PER_STAGE`` 4, ``CTX_W`` 61 (t = 4, the code limit of the block
        is t = 16)
    * - ``crs_hdr_ctx``
      - ``BITS`` 160 (rows of 160 bits instead of 384, all 24 rows)
