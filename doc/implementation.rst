@@ -131,10 +131,10 @@ which equals the large-build value for every unit.
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``N_MAX`` 1023
    * - ``crs_syndrome``
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``PAR`` 32, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``CTX_W`` 57 (the width of ``crs_hard_ctx_t``)
+       ``CTX_W`` 61 (the width of ``crs_hard_ctx_t``), ``OUT_GAP`` 11
    * - ``crs_bm``
      - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 32, ``STAGES`` 3,
-       ``ITER_PER_STAGE`` 11, ``CTX_W`` 57
+       ``ITER_PER_STAGE`` 11, ``CTX_W`` 61
    * - ``crs_chien_forney``, ``crs_encoder``
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
    * - ``crs_delay_buffer``
@@ -231,7 +231,12 @@ factor of two or more. The rows of ``crs_hdr_ctx`` and ``crs_hdr_dec`` are
 from a later run of those two after the change of the extension grant
 (``make -C syn units UNITS="crs_hdr_ctx crs_hdr_dec"``), and the linked
 block (``make -C syn link``) links those two netlists with the others of the
-full run.
+full run. The full run synthesized ``crs_syndrome`` with the default output
+gap of one cycle, while the block sets it to 11 (``OUT_GAP``), so its row is
+from a later run with the gap of the block (``make -C syn units
+UNITS=crs_syndrome``), and the linked block still contains the netlist with
+the gap of one cycle. The gap only sets how often the queue of syndrome sets
+is popped.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -253,13 +258,13 @@ full run.
      - 17
      - 355
    * - ``crs_syndrome``
-     - 127,379
-     - 18,976
+     - 133,348
+     - 19,352
      - 0
-     - 955
-     - 1,292
-     - 1,361
-     - 738
+     - 960
+     - 1,284
+     - 1,134
+     - 751
    * - ``crs_bm``
      - 97,891
      - 12,196
