@@ -11,9 +11,9 @@ Version 1.0 has every feature of the first release and no known data
 corruption or hang. Symbol interleaving across two or four codewords, the
 first item of the later work, has been added since, in both directions, and
 passes its top-level tests. Sign-off is not complete: layout (`make pnr`) has
-passed for two units under the current port constraints (`crs_rx_front` on
-the interleaving RTL and `crs_bm` at t = 4), and of the gate-level checks,
-run on a reduced build, only the reset check has passed (see Known issues).
+passed for only some units under the current port constraints, and of the
+gate-level checks, run on a reduced build, only the reset check has passed,
+on the RTL before interleaving (see Known issues).
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
@@ -144,9 +144,9 @@ Every bench starts from Verilator's random initial state with seed 1, and
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, every header exactly as the model, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 84 s with eight jobs | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 36 rows, 24 of the first draw (six left when their lines were removed) and 12 drawn over the interleaving lines: 34 killed, 2 proved equivalent (eqy), none waived, none surviving | `make mutants`, `make mutant-proofs` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,003 of 4,014 lines (99.7%) and 4,768 of 4,812 branches (99.1%); lowest `crs_hdr_dec`, 97.8% of lines and 95.9% of branches | `make coverage` |
-| cover points of the bound checkers | each hit at least once | 21 of 21 hit, fewest `cp_reset_full_queue` (2), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (6) | `make coverage` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with synthesis runs (load 11 to 15), a fresh clone with `CI=true` and an empty `HOME`: 43 s `make venv`, 223 s lint, 422 s elab, 1,518 s test (285 passed), 5 s coverage, 84 s formal, 664 s mutants, 2,959 s (49 minutes) in all; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`): 6,736 s (112 minutes) to the end of `make coverage` without formal and mutants, about 128 minutes in all (see Known issues), a miss | `bash .ci/run` steps (`make lint`, `elab`, `test`, `coverage`, `formal`, `mutants`) |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,024 of 4,035 lines (99.7%) and 4,790 of 4,837 branches (99.0%); lowest `crs_chien_forney` for lines (98.0%) and `crs_hdr_rank` for branches (95.2%) | `make coverage` |
+| cover points of the bound checkers | each hit at least once | 21 of 21 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3) | `make coverage` |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, a fresh clone with `CI=true` and an empty `HOME`): about 370 s `make venv` and `make lint-elab`, 4,099 s test (289 passed), about 70 s coverage, 85 s formal, about 770 s mutants, 5,321 s (89 minutes) in all, inside the limit but with 31 minutes to spare; eight cores not measured on this suite (the suite before the changes of the test step took 2,959 s on eight cores shared with synthesis), a miss of the 30 minutes (see Known issues) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +130 ps (`crs_regs`, an APB read of a counter with its pending increment); `crs_hdr_dec` with its 16 contexts linked +357 ps, `crs_hdr_ctx` alone +431 ps, `crs_chase` with its eight lanes linked +983 ps; linked block (3,691,959 cells, 17 macros) +130 ps, +357 ps register to register, paths through the four synchronized reset nets left to layout | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
