@@ -291,16 +291,12 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   count, but a legal bank never has a request refused by it.
 - Each Fano context reads H through two ports so that the wide read stays out
   of the move loop, which makes a context about 44% larger than with one port.
-- `bash .ci/run` no longer fits two cores. On two cores kept free of the
-  machine's other jobs (`taskset -c 0,1`, `JOBS=2`, a fresh clone with
-  `CI=true` and an empty `HOME`), the suite with symbol interleaving took
-  757 s for `make venv`, lint and elab and 5,974 s for `make test` (285
-  passed), and reached the end of `make coverage` after 6,736 s (112
-  minutes), where it stopped on the cover point `cp_reset_full_queue`, which
-  the later change of the `rst_n` edge in the full-queue case hits again.
-  `make formal` and `make mutants` did not run. With their earlier two-core
-  times (50 s and 756 s for 30 rows, now 36) the whole run would take about
-  128 minutes, over the 120-minute limit. Most of the time goes to bench
-  builds: the large top-level build took about 27 minutes of one core, and
-  the Chase engine bench, which keeps every signal public because it watches
-  internal strobes by name, took 1,109 s at the large build.
+- `bash .ci/run` takes 89 minutes on two cores (measured) and is not near the
+  30 minutes aimed at on eight. `make test` is 4,099 s of it, and most of that
+  is bench builds: the two top-level builds took 1,283 s and 777 s of one core
+  each, and the Chase engine bench at the large build 697 s. The test step was
+  shortened by compiling the Verilator run-time library once, by making only
+  the watched strobes of the small Chase engine benches public, by ordering
+  the items by their cost, and by leaving the large top-level build without
+  coverage instrumentation. Every cocotb process also spends about 5 s of CPU
+  importing galois and compiling its field code.
