@@ -246,12 +246,20 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   large build is larger still. The reduced build is the small build (GF(2^8),
   16 symbols a beat) with `ETA_MAX` 1, one Chase lane, one Fano context and H
   banks of 24 rows of 64 bits, all set by top-level parameters whose defaults
-  are the shipped values. Its netlist has 731,380 cells (`make
-  gates-netlist`), more than twice the 300,000 aimed at, because the Chase
-  engine without its lanes (133,078 cells) and the header decoder without its
-  contexts (155,254) keep stages sized by the beat and the package's header
-  limits. From X in Icarus it leaves reset with every control output known
-  (`make gates-reset`, 20 minutes, 7.5 GB). The top-level case against the
+  are the shipped values. On the RTL before symbol interleaving its netlist
+  had 731,380 cells (`make gates-netlist`), more than twice the 300,000 aimed
+  at, because the Chase engine without its lanes (133,078 cells) and the
+  header decoder without its contexts (155,254) keep stages sized by the beat
+  and the package's header limits, and from X in Icarus it left reset with
+  every control output known (`make gates-reset`, 20 minutes, 7.5 GB). That
+  netlist has not been rebuilt on the interleaving RTL. A second attempt at a
+  smaller build on the interleaving RTL, at 4 symbols a beat with 8 parity
+  symbols on the hard path, came to 927,499 cells, because the state of the
+  four codeword slots does not shrink with the beat (`crs_chase` 198,846,
+  `crs_chien_forney` 186,113, `crs_encoder` 155,912, `crs_hdr_dec` without its
+  context 154,380), so it was not adopted. Its reset check was stopped while
+  Icarus compiled it at 8.8 GB, and its top-level case was not run, both for
+  lack of free memory beside the layout runs. The top-level case against the
   model (`make gates-test`) passes on the reduced RTL (`python
   dv/gates/run_top.py --rtl`) but has no result on the netlist. Verilator was
   stopped twice by the out-of-memory killer while verilating it (7.1 GB with
