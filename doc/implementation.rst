@@ -1225,6 +1225,20 @@ package's header limits, which no top-level parameter reduces, and
 ``crs_chien_forney``, ``crs_bm`` and ``crs_encoder`` are at the size of the
 small build. The joined file is 98 MB.
 
+Commit 236835d predates symbol interleaving, and the reduced netlist has not
+been rebuilt since. A smaller reduced build was synthesized on the
+interleaving RTL as a second attempt at the size: 4 symbols a beat, 8 parity
+symbols on the hard path (t up to 4) and otherwise as above. It came to
+927,499 cells, 101,865 of them flops, and 7 macros, because the state of the
+four codeword slots of interleaving does not shrink with the beat. Its
+largest units were ``crs_chase`` without its lane (198,846 cells),
+``crs_chien_forney`` (186,113), ``crs_encoder`` (155,912), ``crs_hdr_dec``
+without its context (154,380), ``crs_regs`` (59,884) and ``crs_rx_out``
+(59,827), and its synthesis took 96 minutes with at most 1.3 GB a unit. The
+build was not adopted. Its reset check was stopped while Icarus compiled the
+netlist at 8.8 GB, and its top-level case was not run, because the layout
+runs left too little free memory.
+
 Small netlist (earlier runs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
