@@ -859,6 +859,68 @@ builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
      - 82 to the end of placement
      - 0.9
      - own flop
+   * - ``crs_rx_out``
+     - ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4
+     - 26b1362
+     - 20,713
+     - 22,646
+     - +600 / +1,170
+     - +58 / +12
+     - 0
+     - yes
+     - 147
+     - 7.0
+     - own flop
+   * - ``crs_syndrome`` (second attempt, in detailed routing)
+     - ``BEAT_SYMS`` 4, ``PAR`` 8, ``OUT_GAP`` 11
+     - a60eada
+     - 19,366
+     - not reached
+     - not reached (+630 after global routing, estimated)
+     - +22.3 after clock tree synthesis, estimated
+     - not reached
+     - no, still in detailed routing when these results were written
+     - 25 to global routing
+     - not reached
+     - own flop
+   * - ``crs_delay_buffer`` (macros placed by script, second attempt)
+     - full size, 10 macros
+     - a60eada
+     - 14,111
+     - not reached
+     - not reached (+606 after global routing, estimated)
+     - +1.0 after clock tree synthesis, +20.0 after global routing, both
+       estimated
+     - not reached
+     - no, detailed routing stopped by the out-of-memory killer
+     - 56 to global routing, 39 of stopped routing
+     - 10.0 (stopped routing)
+     - own flop
+   * - ``crs_bm`` (third run, 61-bit context)
+     - ``PAR`` 8, ``ITER_PER_STAGE`` 4
+     - a60eada
+     - 30,786
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - no, detailed routing stopped by the out-of-memory killer
+     - 146 in all
+     - 8.9 (stopped routing)
+     - own flop
+   * - ``crs_encoder`` (first attempt, stopped)
+     - ``BEAT_SYMS`` 8, ``PAR`` 4
+     - 612a56b
+     - 27,427
+     - not reached
+     - not reached (+668 after global routing, estimated)
+     - +20.6 after clock tree synthesis, +20.1 after global routing, both
+       estimated
+     - not reached
+     - no, stopped in detailed routing for time
+     - 70 to global routing, 27 of stopped routing
+     - 6.6 (stopped routing)
+     - own flop
 
 The parameters not listed are those of the large build (``GF_M`` 10,
 ``N_MAX`` 1023 and the defaults). The runs of ``crs_rx_front``, ``crs_rx_out``
@@ -921,8 +983,33 @@ the 20 ps margin, the worst path before it ending at a write pin of
 by the machine's out-of-memory killer in its first iteration, at 11.2 GB while
 other jobs held most of the 24 GB, and the route step was restarted from the
 global routing result of the same attempt with 2 threads. That restart was
-still in detailed routing when these results were written, so the attempt has
-no routed figure yet.
+stopped unfinished, so the attempt has no routed figure.
+
+The second attempt with the same placement script ran on the interleaving
+RTL, whose delay buffer is unchanged. Clock tree synthesis again found no
+setup violation, and 376 hold buffers brought 761 failing endpoints to
++1.0 ps. On the parasitics of global routing 980 more buffers brought 677
+endpoints to the 20 ps margin, with +606 ps of setup slack. Detailed routing
+was stopped by the out-of-memory killer in its first iteration, at 10.0 GB,
+while the detailed routing of ``crs_bm`` held 8.9 GB. Both attempts of the
+scripted placement thus ended in detailed routing for lack of memory, and the
+unit is listed as a miss with these figures. A run with about 12 GB free is
+needed.
+
+``crs_rx_out`` passes on the interleaving RTL with four corrections a
+descriptor. Its worst setup path runs from the input
+``queue_out_fetch_valid_q`` to ``new_fix_s5[142]`` at the WC corner
+(+600 ps), the fetch and correction select path that it also had in
+synthesis. Recovery has at least +1,407 ps, from ``rst_n``.
+
+``crs_bm`` was laid out a third time, with the 61-bit context of the
+interleaving RTL, and its detailed routing was stopped by the out-of-memory
+killer at 8.9 GB, so its passing layout is the second attempt with the
+57-bit context. ``crs_encoder`` at ``PAR`` 4 passed clock tree synthesis and
+global routing without a setup violation (+668 ps estimated) and with hold
+repaired to the 20 ps margin (612 buffers in all), and was stopped in its
+first detailed routing iteration so that the two other running layouts could
+finish in the memory left.
 
 ``crs_hdr_ctx`` at 160 bits a row maps to 30,955 cells. Its first start
 stopped after a minute in pin placement, because at 40 % utilization the die

@@ -76,9 +76,10 @@ PNR_PARAMS_crs_rx_front = GF_M 10 BEAT_SYMS 16 N_MAX 1023
 # corrections of a lane gets shorter.
 PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4 CORR_LIMIT 4
 
-# 127,379 cells at 48 symbols a beat, 58,129 at 4, the least that interleaving
-# allows. The sums of four codeword slots and the queue of eight syndrome sets
-# do not shrink with the beat.
+# 133,348 cells at 48 symbols a beat and 58,129 at 4, the least that
+# interleaving allows, because the sums of four codeword slots and the queue of
+# eight syndrome sets do not shrink with the beat. At t = 4 (PAR 8) it maps to
+# 19,366 cells. The output gap is the block's.
 PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 8 GF_POLY 1033 FCR 1 CTX_W 61 OUT_GAP 11
 
 # 210,383 cells at 4 symbols a beat, the least that interleaving allows, and

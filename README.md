@@ -158,12 +158,16 @@ the RTL the run used:
 |---|---|---|---|---|---|---|---|---|---|
 | `crs_rx_front` | `BEAT_SYMS` 16 | 1016df6 | 10,935 / 18,293 | +960 / +1,308 ps | +54 / +14 ps | 0 | yes | 162 min | 4.8 GB |
 | `crs_rx_front` (earlier port constraints) | `BEAT_SYMS` 16 | 5b2a7af | 10,839 / 14,949 | +1,234 / +1,468 ps | +28 / +23 ps | 0 | yes | 104 min | 5.8 GB |
+| `crs_rx_out` | `BEAT_SYMS` 4, `CORR_LIMIT` 4 | 26b1362 | 20,713 / 22,646 | +600 / +1,170 ps | +58 / +12 ps | 0 | yes | 147 min | 7.0 GB |
 | `crs_rx_out` (earlier port constraints) | `BEAT_SYMS` 4 | 5b2a7af | 12,276 / 14,631 | +1,041 / +1,451 ps | +23 / +22 ps | 0 | yes | 99 min | 5.0 GB |
 | `crs_syndrome` (earlier port constraints) | `BEAT_SYMS` 4 | 5b2a7af | 23,905 / 24,529 | +1,065 / +1,431 ps | +52 / +33 ps | 0 | yes | 103 min | 7.6 GB |
 | `crs_syndrome` (first attempt, stopped) | `BEAT_SYMS` 4 | 1016df6 | 58,129 / not reached | +546 ps estimated after global routing | +20.1 ps estimated after global routing | not reached | no, stopped before detailed routing, which would not have finished in the time left | 108 min to global routing | 1.6 GB |
 | `crs_bm` (second attempt) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | 5b2a7af | 30,797 / 31,636 | +782 / +1,280 ps | +90 / +11 ps | 0 | yes | 42 min | 8.6 GB |
 | `crs_delay_buffer` (macros placed by the flow, second attempt) | full size, 10 macros | 5b2a7af | 14,111 / not reached | not reached | −150 ps when clock tree synthesis stopped | not reached | no | 13 min | 0.9 GB |
 | `crs_delay_buffer` (macros placed by script, first attempt) | full size, 10 macros | 1ff2cf2 | 14,111 / not reached | not reached (no setup violation through global routing) | +7.7 ps after clock tree synthesis, the 20 ps margin after global routing, both on estimated parasitics | not reached | no, detailed routing restarted after the out-of-memory killer stopped it | 80 min to global routing, 50 min of stopped routing | 11.2 GB (stopped routing) |
+| `crs_delay_buffer` (macros placed by script, second attempt) | full size, 10 macros | a60eada | 14,111 / not reached | not reached (+606 ps estimated after global routing) | +1.0 ps after clock tree synthesis, +20.0 ps after global routing, both estimated | not reached | no, detailed routing stopped by the out-of-memory killer | 56 min to global routing, 39 min of stopped routing | 10.0 GB (stopped routing) |
+| `crs_bm` (third run, 61-bit context) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | a60eada | 30,786 / not reached | not reached | not reached | not reached | no, detailed routing stopped by the out-of-memory killer | 146 min in all | 8.9 GB (stopped routing) |
+| `crs_encoder` (first attempt, stopped) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 612a56b | 27,427 / not reached | not reached (+668 ps estimated after global routing) | +20.1 ps estimated after global routing | not reached | no, stopped in detailed routing | 70 min to global routing | 6.6 GB (stopped routing) |
 | `crs_hdr_ctx` | `BITS` 160 | 5ceca4d | 30,955 / not reached | not reached (+310 ps estimated after placement) | not reached | not reached | no | 82 min to the end of placement | 0.9 GB |
 
 The rows marked with the earlier port constraints timed the ports against
@@ -202,43 +206,53 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 - Layout (`make pnr`) has passed under the current port constraints, which
   time the ports against one of the unit's own flops, for `crs_rx_front` on
-  the interleaving RTL (16 symbols a beat) and for `crs_bm` at t = 4 (30,797
-  cells), which is below the block's code limit. `make pnr` fails until every
+  the interleaving RTL (16 symbols a beat), for `crs_rx_out` on the
+  interleaving RTL (four corrections a descriptor) and for `crs_bm` at t = 4
+  (30,797 cells), which is below the block's code limit. `make pnr` fails until every
   unit of `PNR_UNITS` passes, so the layout sign-off is incomplete.
   - Symbol interleaving added per-codeword state that does not shrink with the
-    beat, so at their layout parameters the other changed units map to far
-    more than the 30,000 cells a layout run here can take: `crs_syndrome`
-    58,129, `crs_rx_out` 65,111 (both at 4 symbols a beat, the least that
-    interleaving allows), `crs_lrs_select` 127,868, `crs_chien_forney`
-    210,383, `crs_encoder` 157,254, `crs_chase` with one lane 312,491, and
-    `crs_regs` with H banks of 24 rows of 64 bits 60,703. `crs_soft_queue`
-    has no size parameter and maps to 42,487. The first attempt at
-    `crs_syndrome` reached the end of global routing after 108 minutes (+546
-    ps setup and +20.1 ps hold on estimated parasitics) and was stopped before
-    detailed routing, which would not have finished in the time left. The
-    others have not been laid out on the interleaving RTL. Their earlier runs
-    (`crs_rx_out`, `crs_syndrome`) passed under the earlier port constraints
-    on RTL before interleaving. Timed again under the current ones, the
-    earlier `crs_syndrome` layout missed hold at BC by up to 48 ps on 378
-    registered outputs, before the hold repair margin was added.
-  - `crs_delay_buffer` with its macros placed by script passed clock tree
-    synthesis and global routing, where both attempts with the flow's macro
-    placement had stopped on hold at the macros' write pins (−150 ps at
-    best). Its detailed routing was stopped by the out-of-memory killer at
-    11.2 GB, while other jobs held most of the machine, and the restart from
-    the global routing result of the same attempt was stopped unfinished, so
-    it has no routed figure.
+    beat. Unit parameters whose defaults are the shipped values now bring five
+    of the changed units near the size of a run (implementation document,
+    section Layout): `crs_rx_out` 20,713 cells and `crs_soft_queue` 30,564
+    (four corrections a descriptor), `crs_lrs_select` 31,945 (two codeword
+    slots, eta up to 2), `crs_regs` 30,901 (extension limits of two sequences
+    a bank), `crs_encoder` 27,427 (t = 2), and `crs_syndrome` at t = 4.
+    `crs_rx_out` passes (table above). The first attempt at `crs_encoder`
+    passed clock tree synthesis and global routing with no setup violation
+    (+668 ps estimated) and hold repaired to the 20 ps margin, and was stopped
+    in detailed routing to leave memory to the other runs. The second attempt
+    at `crs_syndrome`, at t = 4 (19,366 cells) with the output gap of the
+    block, passed clock tree synthesis and global routing with no setup
+    violation (+630 ps estimated) and +22.3 ps hold, and was still in detailed
+    routing when these results were written, so it has no routed figure.
+    `crs_soft_queue`, `crs_lrs_select` and `crs_regs` have not been laid out
+    at their new parameters, for lack of time and memory.
+  - `crs_chien_forney` still maps to 99,190 cells at locators of degree 4,
+    `crs_chase` with one lane to 312,491 and `crs_hdr_dec` with two contexts
+    to 186,261, and none of them has been laid out. Further size parameters
+    studied outside this release (a parity limit through the Chase engine,
+    header stages sized by the contexts and the row width, the replay delay
+    and the codewords in flight of the Chien-Forney unit) brought them to
+    69,484, 39,479 and 57,331 cells.
+  - `crs_bm` was laid out again with the 61-bit context of the interleaving
+    RTL, and its detailed routing was stopped by the out-of-memory killer at
+    8.9 GB while three other layouts ran, so its passing layout is still the
+    one with the 57-bit context. Its RTL file is the same.
+  - `crs_delay_buffer` with its macros placed by script is a miss after two
+    attempts, both stopped in detailed routing by the out-of-memory killer
+    while other layouts held memory. The second passed clock tree synthesis
+    with no setup violation and +1.0 ps hold after 376 hold buffers, and
+    global routing with +606 ps setup and +20.0 ps hold after 980 more, on
+    estimated parasitics, where both attempts with the flow's macro placement
+    had stopped on hold at the macros' write pins (−150 ps at best). Its
+    detailed routing reached 10.0 GB in its first iteration, so it needs a
+    run with about 12 GB free.
   - `crs_hdr_ctx` (160 bits a row, 30,955 cells) is a miss without a routed
     figure. Its first start stopped in pin placement, because its 4,258 ports
     did not fit the die edge at 40 % utilization, and its second, at 25 %, was
     placed (+310 ps estimated setup slack) but was held in clock tree
     synthesis and then stopped, so that only one layout ran after the
     out-of-memory killer had stopped the delay buffer's detailed routing.
-  - `crs_hdr_dec` has not been laid out. Flat with two contexts and H banks of
-    24 rows of 64 bits it maps to 186,261 cells, six times the size of a run,
-    because its check, ranking, permutation and result stages are sized by
-    the package's 63 symbols, 16 sequences and 384 bits, which no parameter
-    reduces.
 - The gate-level checks run on a reduced build, not on the shipped ones. The
   small build's netlist (2,112,931 cells, 999,264 of them in the 16 header
   contexts) held more than 13 GB in Verilator and 15 GB in Icarus without
