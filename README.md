@@ -180,7 +180,9 @@ hold at BC, so it does not pass under the current constraints. The routed
 databases of `crs_rx_front` and `crs_rx_out` are not available, so they have
 not been timed again. Commit 5b2a7af is the last change of those units'
 RTL before their runs, and symbol interleaving has changed all three since.
-Commit 1016df6 holds the interleaving RTL, which later commits leave as it is.
+Commit 1016df6 holds the interleaving RTL of `crs_rx_front`, and a60eada that
+of `crs_syndrome`, `crs_bm` and `crs_delay_buffer`, which later commits leave
+as they are.
 The `crs_bm` layout ran with a 57-bit context, which the solver carries
 through unchanged and which interleaving widened to 61 bits, and its RTL
 file is the same today.
