@@ -871,17 +871,17 @@ builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
      - 147
      - 7.0
      - own flop
-   * - ``crs_syndrome`` (second attempt, in detailed routing)
+   * - ``crs_syndrome`` (second attempt)
      - ``BEAT_SYMS`` 4, ``PAR`` 8, ``OUT_GAP`` 11
      - a60eada
      - 19,366
-     - not reached
-     - not reached (+630 after global routing, estimated)
-     - +22.3 after clock tree synthesis, estimated
-     - not reached
-     - no, still in detailed routing when these results were written
-     - 25 to global routing
-     - not reached
+     - 20,278
+     - +668 / +1,207
+     - +69 / +15
+     - 0
+     - yes
+     - 82
+     - 6.3
      - own flop
    * - ``crs_delay_buffer`` (macros placed by script, second attempt)
      - full size, 10 macros
@@ -1001,6 +1001,12 @@ descriptor. Its worst setup path runs from the input
 ``queue_out_fetch_valid_q`` to ``new_fix_s5[142]`` at the WC corner
 (+600 ps), the fetch and correction select path that it also had in
 synthesis. Recovery has at least +1,407 ps, from ``rst_n``.
+
+``crs_syndrome`` passes on its second attempt, at t = 4 and with the output
+gap of the block. Its worst setup path runs from the input ``in_eop_idx[0]``
+to ``shift_s1[10]`` at the WC corner (+668 ps), and recovery has at least
++1,546 ps, from ``rst_n``. Its first attempt on the interleaving RTL, at
+t = 16, had been stopped before detailed routing.
 
 ``crs_bm`` was laid out a third time, with the 61-bit context of the
 interleaving RTL, and its detailed routing was stopped by the out-of-memory

@@ -158,6 +158,7 @@ the RTL the run used:
 |---|---|---|---|---|---|---|---|---|---|
 | `crs_rx_front` | `BEAT_SYMS` 16 | 1016df6 | 10,935 / 18,293 | +960 / +1,308 ps | +54 / +14 ps | 0 | yes | 162 min | 4.8 GB |
 | `crs_rx_front` (earlier port constraints) | `BEAT_SYMS` 16 | 5b2a7af | 10,839 / 14,949 | +1,234 / +1,468 ps | +28 / +23 ps | 0 | yes | 104 min | 5.8 GB |
+| `crs_syndrome` (second attempt) | `BEAT_SYMS` 4, `PAR` 8 (t = 4), `OUT_GAP` 11 | a60eada | 19,366 / 20,278 | +668 / +1,207 ps | +69 / +15 ps | 0 | yes | 82 min | 6.3 GB |
 | `crs_rx_out` | `BEAT_SYMS` 4, `CORR_LIMIT` 4 | 26b1362 | 20,713 / 22,646 | +600 / +1,170 ps | +58 / +12 ps | 0 | yes | 147 min | 7.0 GB |
 | `crs_rx_out` (earlier port constraints) | `BEAT_SYMS` 4 | 5b2a7af | 12,276 / 14,631 | +1,041 / +1,451 ps | +23 / +22 ps | 0 | yes | 99 min | 5.0 GB |
 | `crs_syndrome` (earlier port constraints) | `BEAT_SYMS` 4 | 5b2a7af | 23,905 / 24,529 | +1,065 / +1,431 ps | +52 / +33 ps | 0 | yes | 103 min | 7.6 GB |
@@ -208,9 +209,10 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 - Layout (`make pnr`) has passed under the current port constraints, which
   time the ports against one of the unit's own flops, for `crs_rx_front` on
-  the interleaving RTL (16 symbols a beat), for `crs_rx_out` on the
-  interleaving RTL (four corrections a descriptor) and for `crs_bm` at t = 4
-  (30,797 cells), which is below the block's code limit. `make pnr` fails until every
+  the interleaving RTL (16 symbols a beat), for `crs_rx_out` (four
+  corrections a descriptor) and `crs_syndrome` (t = 4) on the interleaving
+  RTL, and for `crs_bm` at t = 4 (30,797 cells). The code limits of these
+  layouts are below the block's. `make pnr` fails until every
   unit of `PNR_UNITS` passes, so the layout sign-off is incomplete.
   - Symbol interleaving added per-codeword state that does not shrink with the
     beat. Unit parameters whose defaults are the shipped values now bring five
@@ -222,11 +224,9 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     `crs_rx_out` passes (table above). The first attempt at `crs_encoder`
     passed clock tree synthesis and global routing with no setup violation
     (+668 ps estimated) and hold repaired to the 20 ps margin, and was stopped
-    in detailed routing to leave memory to the other runs. The second attempt
-    at `crs_syndrome`, at t = 4 (19,366 cells) with the output gap of the
-    block, passed clock tree synthesis and global routing with no setup
-    violation (+630 ps estimated) and +22.3 ps hold, and was still in detailed
-    routing when these results were written, so it has no routed figure.
+    in detailed routing to leave memory to the other runs. `crs_syndrome`
+    passes on its second attempt, at t = 4 (19,366 cells) with the output gap
+    of the block.
     `crs_soft_queue`, `crs_lrs_select` and `crs_regs` have not been laid out
     at their new parameters, for lack of time and memory.
   - `crs_chien_forney` still maps to 99,190 cells at locators of degree 4,
