@@ -211,11 +211,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   time the ports against one of the unit's own flops, for `crs_rx_front` on
   the interleaving RTL (16 symbols a beat), for `crs_rx_out` (four
   corrections a descriptor) and `crs_syndrome` (t = 4) on the interleaving
-  RTL, and for `crs_bm` at t = 4 (30,797 cells). The code limits of these
-  layouts are below the block's. `make pnr` fails until every
+  RTL, and for `crs_bm` at t = 4 (30,797 cells), each at the reduced sizes
+  given in the table above. `make pnr` fails until every
   unit of `PNR_UNITS` passes, so the layout sign-off is incomplete.
   - Symbol interleaving added per-codeword state that does not shrink with the
-    beat. Unit parameters whose defaults are the shipped values now bring five
+    beat. Unit parameters whose defaults are the shipped values now bring six
     of the changed units near the size of a run (implementation document,
     section Layout): `crs_rx_out` 20,713 cells and `crs_soft_queue` 30,564
     (four corrections a descriptor), `crs_lrs_select` 31,945 (two codeword
