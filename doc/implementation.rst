@@ -993,8 +993,10 @@ endpoints to the 20 ps margin, with +606 ps of setup slack. Detailed routing
 was stopped by the out-of-memory killer in its first iteration, at 10.0 GB,
 while the detailed routing of ``crs_bm`` held 8.9 GB. Both attempts of the
 scripted placement thus ended in detailed routing for lack of memory, and the
-unit is listed as a miss with these figures. A run with about 12 GB free is
-needed.
+unit is listed as a miss with these figures. A restart of the route step
+from the same global routing result, with 4 threads beside one other layout,
+held 13.0 GB at 60 % of its first iteration (1,357 violations) and had not
+finished when these results were written.
 
 ``crs_rx_out`` passes on the interleaving RTL with four corrections a
 descriptor. Its worst setup path runs from the input

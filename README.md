@@ -247,8 +247,10 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     global routing with +606 ps setup and +20.0 ps hold after 980 more, on
     estimated parasitics, where both attempts with the flow's macro placement
     had stopped on hold at the macros' write pins (−150 ps at best). Its
-    detailed routing reached 10.0 GB in its first iteration, so it needs a
-    run with about 12 GB free.
+    detailed routing reached 10.0 GB in its first iteration. A restart of the
+    route step from the same global routing result, on an otherwise nearly
+    idle machine, passed 13 GB in its first iteration and had not finished
+    when these results were written.
   - `crs_hdr_ctx` (160 bits a row, 30,955 cells) is a miss without a routed
     figure. Its first start stopped in pin placement, because its 4,258 ports
     did not fit the die edge at 40 % utilization, and its second, at 25 %, was
