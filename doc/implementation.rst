@@ -995,7 +995,7 @@ while the detailed routing of ``crs_bm`` held 8.9 GB. Both attempts of the
 scripted placement thus ended in detailed routing for lack of memory, and the
 unit is listed as a miss with these figures. A restart of the route step
 from the same global routing result, with 4 threads beside one other layout,
-held 13.0 GB at 60 % of its first iteration (1,357 violations) and had not
+held 13.9 GB at 90 % of its first iteration (2,177 violations) and had not
 finished when these results were written.
 
 ``crs_rx_out`` passes on the interleaving RTL with four corrections a

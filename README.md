@@ -249,7 +249,7 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     had stopped on hold at the macros' write pins (−150 ps at best). Its
     detailed routing reached 10.0 GB in its first iteration. A restart of the
     route step from the same global routing result, on an otherwise nearly
-    idle machine, passed 13 GB in its first iteration and had not finished
+    idle machine, reached 13.9 GB in its first iteration and had not finished
     when these results were written.
   - `crs_hdr_ctx` (160 bits a row, 30,955 cells) is a miss without a routed
     figure. Its first start stopped in pin placement, because its 4,258 ports
