@@ -5,8 +5,8 @@ module crs_chien_desc
     parameter  int unsigned BEAT_SYMS = 48,
     parameter  int unsigned TAG_BITS  = 2,
     parameter  int unsigned T_LIMIT   = T_MAX,
-    localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1),
-    localparam int unsigned Picks     = 2
+    parameter  int unsigned PICKS     = 2,
+    localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,10 +28,10 @@ module crs_chien_desc
     input logic [ ILV_MAX-1:0][SplitW-1:0] in_row_close_count,
     input logic [ ILV_MAX-1:0][SplitW-1:0] in_row_open_count,
 
-    input logic [Picks-1:0]               in_valid,
-    input logic [Picks-1:0][TAG_BITS-1:0] in_tag,
-    input logic [Picks-1:0][     N_W-1:0] in_offset,
-    input logic [Picks-1:0][    GF_M-1:0] in_value,
+    input logic [PICKS-1:0]               in_valid,
+    input logic [PICKS-1:0][TAG_BITS-1:0] in_tag,
+    input logic [PICKS-1:0][     N_W-1:0] in_offset,
+    input logic [PICKS-1:0][    GF_M-1:0] in_value,
 
     output logic                   out_valid_q,
     output logic      [QIDX_W-1:0] out_entry_q,
@@ -40,7 +40,8 @@ module crs_chien_desc
 
   localparam int unsigned Tags = 1 << TAG_BITS;
   localparam int unsigned RootW = T_W + 1;
-  localparam int unsigned EndDepth = 16;
+  // an ended codeword keeps its tag until it is written
+  localparam int unsigned EndDepth = Tags;
   localparam int unsigned EndPtrW = $clog2(EndDepth);
   localparam int unsigned EndCountW = EndPtrW + 1;
 
@@ -141,10 +142,10 @@ module crs_chien_desc
   logic [Tags-1:0][RootW-1:0] landed_q;
   logic [Tags-1:0] zero_q;
   crs_corr_t [Tags-1:0][T_LIMIT-1:0] corr_q;
-  logic [Picks-1:0][RootW-1:0] land_slot;
+  logic [PICKS-1:0][RootW-1:0] land_slot;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < Picks; slot++) begin
+    for (int unsigned slot = 0; slot < PICKS; slot++) begin
       land_slot[slot] = landed_q[in_tag[slot]];
       for (int unsigned earlier = 0; earlier < slot; earlier++) begin
         if (in_valid[earlier] && (in_tag[earlier] == in_tag[slot])) begin
@@ -155,7 +156,7 @@ module crs_chien_desc
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < Picks; slot++) begin
+    for (int unsigned slot = 0; slot < PICKS; slot++) begin
       if (in_valid[slot] && (land_slot[slot] < RootW'(T_LIMIT))) begin
         corr_q[in_tag[slot]][land_slot[slot][RootW-2:0]] <= '{
             offset: in_offset[slot],
@@ -209,7 +210,7 @@ module crs_chien_desc
           landed = '0;
           zero   = 1'b0;
         end
-        for (int unsigned slot = 0; slot < Picks; slot++) begin
+        for (int unsigned slot = 0; slot < PICKS; slot++) begin
           if (in_valid[slot] && (in_tag[slot] == TAG_BITS'(tag))) begin
             landed = landed + RootW'(1);
             zero   = zero || (in_value[slot] == '0);

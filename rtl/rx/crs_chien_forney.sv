@@ -2,12 +2,16 @@ module crs_chien_forney
   import crs_pkg::*;
   import crs_gf_pkg::*;
 #(
-    parameter int unsigned GF_M      = 10,
-    parameter int unsigned BEAT_SYMS = 48,
-    parameter int unsigned N_MAX     = 1023,
-    parameter int unsigned GF_POLY   = 32'h409,
-    parameter int unsigned FCR       = 1,
-    parameter int unsigned T_LIMIT   = T_MAX
+    parameter int unsigned GF_M           = 10,
+    parameter int unsigned BEAT_SYMS      = 48,
+    parameter int unsigned N_MAX          = 1023,
+    parameter int unsigned GF_POLY        = 32'h409,
+    parameter int unsigned FCR            = 1,
+    parameter int unsigned T_LIMIT        = T_MAX,
+    parameter int unsigned REPLAY_LATENCY = HARD_LATENCY,
+    // codewords in flight between their start and their queue write
+    parameter int unsigned TAGS           = 16,
+    parameter int unsigned PICKS          = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,9 +34,7 @@ module crs_chien_forney
   localparam int unsigned LaneW = $clog2(W);
   localparam int unsigned Quarter = W / ILV_MAX;
   localparam int unsigned IlvValues = 3;
-  // codewords in flight between their start and their queue write
-  localparam int unsigned TagBits = 4;
-  localparam int unsigned Picks = 2;
+  localparam int unsigned TagBits = $clog2(TAGS);
 
   if (N_MAX > gf_order(
           GF_M
@@ -42,6 +44,19 @@ module crs_chien_forney
 
   if (T_LIMIT < 1 || T_LIMIT > T_MAX) begin : g_limit_check
     $error("crs_chien_forney: T_LIMIT must lie between 1 and T_MAX");
+  end
+
+  // a block opens on the row that closes the one before, so two blocks hold tags
+  if (TAGS < 2 * ILV_MAX || (TAGS & (TAGS - 1)) != 0) begin : g_tags_check
+    $error("crs_chien_forney: TAGS must be a power of two of at least 2 ILV_MAX");
+  end
+
+  if (PICKS < 1 || PICKS > 2) begin : g_picks_check
+    $error("crs_chien_forney: PICKS must be 1 or 2");
+  end
+
+  if (REPLAY_LATENCY < 2 * CW_MIN_CYCLES || REPLAY_LATENCY > HARD_LATENCY) begin : g_replay_check
+    $error("crs_chien_forney: REPLAY_LATENCY must lie between 2 CW_MIN_CYCLES and HARD_LATENCY");
   end
 
   typedef logic [GF_M-1:0] sym_t;
@@ -183,7 +198,10 @@ module crs_chien_forney
   logic             abort_s0;
   logic [ROW_W-1:0] row_s0;
 
-  crs_chien_replay u_replay (
+  crs_chien_replay #(
+      .BEAT_SYMS(W),
+      .LATENCY  (REPLAY_LATENCY)
+  ) u_replay (
       .clk                 (clk),
       .rst_n               (rst_n),
       .in_marks            (front_chien_marks_q),
@@ -212,7 +230,8 @@ module crs_chien_forney
       .BEAT_SYMS(W),
       .GF_POLY  (GF_POLY),
       .FCR      (FCR),
-      .T_LIMIT  (T_LIMIT)
+      .T_LIMIT  (T_LIMIT),
+      .LATENCY  (REPLAY_LATENCY)
   ) u_start (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -557,17 +576,18 @@ module crs_chien_forney
   );
 
   // root queue, inverters and error values
-  logic [Picks-1:0]              value_valid;
-  logic [Picks-1:0][TagBits-1:0] value_tag;
-  logic [Picks-1:0][    N_W-1:0] value_offset;
-  logic [Picks-1:0][   GF_M-1:0] value;
+  logic [PICKS-1:0]              value_valid;
+  logic [PICKS-1:0][TagBits-1:0] value_tag;
+  logic [PICKS-1:0][    N_W-1:0] value_offset;
+  logic [PICKS-1:0][   GF_M-1:0] value;
 
   crs_chien_roots #(
       .GF_M     (GF_M),
       .GF_POLY  (GF_POLY),
       .BEAT_SYMS(W),
       .TAG_BITS (TagBits),
-      .T_LIMIT  (T_LIMIT)
+      .T_LIMIT  (T_LIMIT),
+      .PICKS    (PICKS)
   ) u_roots (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -606,7 +626,8 @@ module crs_chien_forney
       .GF_M     (GF_M),
       .BEAT_SYMS(W),
       .TAG_BITS (TagBits),
-      .T_LIMIT  (T_LIMIT)
+      .T_LIMIT  (T_LIMIT),
+      .PICKS    (PICKS)
   ) u_desc (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -1,12 +1,14 @@
 module crs_chien_replay
   import crs_pkg::*;
 #(
-    parameter int unsigned LATENCY = HARD_LATENCY
+    parameter int unsigned BEAT_SYMS = 48,
+    parameter int unsigned LATENCY   = HARD_LATENCY
 ) (
     input logic       clk,
     input logic       rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // only the payload marks are kept, and the ring needs only the low row bits of a lookup
+    // only the payload marks and the lane bits of their indices are kept, and the ring needs
+    // only the low row bits of a lookup
     input crs_marks_t in_marks,
 
     input  logic [ROW_W-1:0] in_lookup_row,
@@ -22,17 +24,19 @@ module crs_chien_replay
     output logic [ROW_W-1:0] out_row_q
 );
 
-  // the ring is indexed by the low row bits and must outlive a start-row lookup,
-  // which comes at most about 170 rows after the start
-  localparam int unsigned RingW = 8;
+  // The ring is indexed by the low row bits and holds the LATENCY rows up to the one
+  // replayed, so a start-row lookup, which comes before the replay, still finds its row.
+  localparam int unsigned RingW = $clog2(LATENCY);
   localparam int unsigned RingDepth = 1 << RingW;
+  // a mark index is a lane of the row
+  localparam int unsigned LaneW = $clog2(BEAT_SYMS);
 
   typedef struct packed {
     logic             valid;
     logic             sop;
-    logic [IDX_W-1:0] sop_idx;
+    logic [LaneW-1:0] sop_idx;
     logic             eop;
-    logic [IDX_W-1:0] eop_idx;
+    logic [LaneW-1:0] eop_idx;
     logic             aborted;
   } ring_flags_t;
 
@@ -40,8 +44,8 @@ module crs_chien_replay
   logic [RingDepth-1:0] ring_sop_q;
   logic [RingDepth-1:0] ring_eop_q;
   logic [RingDepth-1:0] ring_abort_q;
-  logic [RingDepth-1:0][IDX_W-1:0] ring_sop_idx_q;
-  logic [RingDepth-1:0][IDX_W-1:0] ring_eop_idx_q;
+  logic [RingDepth-1:0][LaneW-1:0] ring_sop_idx_q;
+  logic [RingDepth-1:0][LaneW-1:0] ring_eop_idx_q;
 
   ring_flags_t in_flags;
   logic [RingW-1:0] wr_addr;
@@ -53,9 +57,9 @@ module crs_chien_replay
   assign in_flags = '{
           valid: in_marks.valid,
           sop: in_marks.sop && (in_marks.sop_kind == KIND_PAYLOAD),
-          sop_idx: in_marks.sop_idx,
+          sop_idx: in_marks.sop_idx[LaneW-1:0],
           eop: in_marks.eop && (in_marks.eop_kind == KIND_PAYLOAD),
-          eop_idx: in_marks.eop_idx,
+          eop_idx: in_marks.eop_idx[LaneW-1:0],
           aborted: in_marks.abort && (in_marks.abort_kind == KIND_PAYLOAD)
       };
 
@@ -107,10 +111,10 @@ module crs_chien_replay
 
   always_ff @(posedge clk) begin
     if (ring_sop_q[rd_addr]) begin
-      out_sop_idx_q <= ring_sop_idx_q[rd_addr];
+      out_sop_idx_q <= IDX_W'(ring_sop_idx_q[rd_addr]);
     end
     if (ring_eop_q[rd_addr]) begin
-      out_eop_idx_q <= ring_eop_idx_q[rd_addr];
+      out_eop_idx_q <= IDX_W'(ring_eop_idx_q[rd_addr]);
     end
   end
 
@@ -123,6 +127,6 @@ module crs_chien_replay
   end
 
   // start-row lookup
-  assign out_lookup_sop_idx_d = ring_sop_idx_q[lookup_addr];
+  assign out_lookup_sop_idx_d = IDX_W'(ring_sop_idx_q[lookup_addr]);
 
 endmodule

@@ -7,9 +7,10 @@ module crs_chien_roots
     parameter  int unsigned BEAT_SYMS = 48,
     parameter  int unsigned TAG_BITS  = 2,
     parameter  int unsigned T_LIMIT   = T_MAX,
+    // roots taken from the queue a cycle, one inverter each
+    parameter  int unsigned PICKS     = 2,
     localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1),
-    localparam int unsigned LaneW     = $clog2(BEAT_SYMS),
-    localparam int unsigned Picks     = 2
+    localparam int unsigned LaneW     = $clog2(BEAT_SYMS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,10 +30,10 @@ module crs_chien_roots
     input logic [ TAG_BITS-1:0]            in_close_tag,
     input logic [ TAG_BITS-1:0]            in_open_tag,
 
-    output logic [Picks-1:0]               out_valid_q,
-    output logic [Picks-1:0][TAG_BITS-1:0] out_tag_q,
-    output logic [Picks-1:0][     N_W-1:0] out_offset_q,
-    output logic [Picks-1:0][    GF_M-1:0] out_value_q
+    output logic [PICKS-1:0]               out_valid_q,
+    output logic [PICKS-1:0][TAG_BITS-1:0] out_tag_q,
+    output logic [PICKS-1:0][     N_W-1:0] out_offset_q,
+    output logic [PICKS-1:0][    GF_M-1:0] out_value_q
 );
 
   localparam int unsigned RecMax = BEAT_SYMS;
@@ -134,15 +135,15 @@ module crs_chien_roots
     end
   end
 
-  // two roots a cycle from the head
-  logic  [ Picks-1:0] pick;
+  // PICKS roots a cycle from the head
+  logic  [ PICKS-1:0] pick;
   logic  [CountW-1:0] pick_count;
-  logic  [ Picks-1:0] pick_valid_q;
-  root_t [ Picks-1:0] pick_q;
+  logic  [ PICKS-1:0] pick_valid_q;
+  root_t [ PICKS-1:0] pick_q;
 
   always_comb begin
     pick_count = '0;
-    for (int unsigned slot = 0; slot < Picks; slot++) begin
+    for (int unsigned slot = 0; slot < PICKS; slot++) begin
       pick[slot] = count_q > CountW'(slot);
       pick_count = pick_count + CountW'(pick[slot]);
     end
@@ -163,7 +164,7 @@ module crs_chien_roots
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < Picks; slot++) begin
+    for (int unsigned slot = 0; slot < PICKS; slot++) begin
       logic [DepthW-1:0] position;
       position = rd_ptr_q + DepthW'(slot);
       if (pick[slot]) begin
@@ -173,12 +174,12 @@ module crs_chien_roots
   end
 
   // inverter pool, the rest of each root alongside
-  logic [Picks-1:0] inv_valid;
-  logic [Picks-1:0][GF_M-1:0] inv_value;
-  logic [Picks-1:0][InvLatency-2:0] side_valid_q;
-  side_t [Picks-1:0][InvLatency-1:0] side_q;
+  logic [PICKS-1:0] inv_valid;
+  logic [PICKS-1:0][GF_M-1:0] inv_value;
+  logic [PICKS-1:0][InvLatency-2:0] side_valid_q;
+  side_t [PICKS-1:0][InvLatency-1:0] side_q;
 
-  for (genvar slot = 0; slot < Picks; slot++) begin : g_pick
+  for (genvar slot = 0; slot < PICKS; slot++) begin : g_pick
     crs_gf_inv #(
         .GF_M   (GF_M),
         .GF_POLY(GF_POLY)

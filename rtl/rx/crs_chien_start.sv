@@ -6,7 +6,9 @@ module crs_chien_start
     parameter int unsigned BEAT_SYMS = 48,
     parameter int unsigned GF_POLY   = 32'h409,
     parameter int unsigned FCR       = 1,
-    parameter int unsigned T_LIMIT   = T_MAX
+    parameter int unsigned T_LIMIT   = T_MAX,
+    // rows from a mark to its replay
+    parameter int unsigned LATENCY   = HARD_LATENCY
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +32,7 @@ module crs_chien_start
     output logic          [ILV_MAX-1:0]                        out_prefail_q
 );
 
-  localparam int unsigned Depth = HARD_LATENCY / CW_MIN_CYCLES + 2;
+  localparam int unsigned Depth = LATENCY / CW_MIN_CYCLES + 2;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned ExpW = N_W + 1;
