@@ -1,18 +1,20 @@
 module crs_chien_forney_chk
   import crs_pkg::*;
 #(
-    parameter  int unsigned BEAT_SYMS    = 48,
-    parameter  int unsigned T_LIMIT      = T_MAX,
-    localparam int unsigned SplitW       = $clog2(BEAT_SYMS + 1),
-    localparam int unsigned BlockRootsW  = $clog2(2 * ILV_MAX * T_LIMIT),
-    localparam int unsigned BankW        = $clog2(BEAT_SYMS),
-    localparam int unsigned RootDepthW   = (BlockRootsW > BankW) ? BlockRootsW : BankW + 1,
-    localparam int unsigned TagBits      = 4,
-    localparam int unsigned Tags         = 1 << TagBits,
-    localparam int unsigned Picks        = 2,
-    localparam int unsigned ResultDepth  = HARD_LATENCY / CW_MIN_CYCLES + 2,
-    localparam int unsigned ResultCountW = $clog2(ResultDepth + 1),
-    localparam int unsigned HeadCountW   = $clog2(ILV_MAX + 1)
+    parameter  int unsigned BEAT_SYMS      = 48,
+    parameter  int unsigned T_LIMIT        = T_MAX,
+    parameter  int unsigned REPLAY_LATENCY = HARD_LATENCY,
+    parameter  int unsigned TAGS           = 16,
+    parameter  int unsigned PICKS          = 2,
+    localparam int unsigned SplitW         = $clog2(BEAT_SYMS + 1),
+    localparam int unsigned BlockRootsW    = $clog2(2 * ILV_MAX * T_LIMIT),
+    localparam int unsigned BankW          = $clog2(BEAT_SYMS),
+    localparam int unsigned RootDepthW     = (BlockRootsW > BankW) ? BlockRootsW : BankW + 1,
+    localparam int unsigned TagBits        = $clog2(TAGS),
+    localparam int unsigned EndCountW      = TagBits + 1,
+    localparam int unsigned ResultDepth    = REPLAY_LATENCY / CW_MIN_CYCLES + 2,
+    localparam int unsigned ResultCountW   = $clog2(ResultDepth + 1),
+    localparam int unsigned HeadCountW     = $clog2(ILV_MAX + 1)
 ) (
     input logic clk,
     // disable iff samples the asynchronous reset by design
@@ -51,16 +53,16 @@ module crs_chien_forney_chk
     input logic [RootDepthW:0] root_count_q,
     input logic [  SplitW-1:0] root_push_count,
 
-    input logic [4:0] end_push_count,
-    input logic       end_pop,
-    input logic [4:0] end_count_q,
+    input logic [EndCountW-1:0] end_push_count,
+    input logic                 end_pop,
+    input logic [EndCountW-1:0] end_count_q,
 
     input logic                            ctx_wr,
     input logic [TagBits-1:0]              ctx_tag,
     input logic [  ILV_W-1:0]              ctx_ilv,
-    input logic [   Tags-1:0][      T_W:0] landed_q,
-    input logic [  Picks-1:0]              land_valid,
-    input logic [  Picks-1:0][TagBits-1:0] land_tag,
+    input logic [   TAGS-1:0][      T_W:0] landed_q,
+    input logic [  PICKS-1:0]              land_valid,
+    input logic [  PICKS-1:0][TagBits-1:0] land_tag,
     input logic                            emit,
     input logic [TagBits-1:0]              emit_tag,
     input logic                            emit_prefail,
@@ -79,7 +81,7 @@ module crs_chien_forney_chk
   end
 
   localparam int unsigned RootDepth = 1 << RootDepthW;
-  localparam int unsigned EndDepth = 16;
+  localparam int unsigned EndDepth = TAGS;
   localparam int unsigned PendingDepth = 32;
 
   // solver result spacing
@@ -133,7 +135,7 @@ module crs_chien_forney_chk
 
   head_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      head_age_q < 8'(HARD_LATENCY));
+      head_age_q < 8'(REPLAY_LATENCY));
 
   // a codeword with a result ends normally
   active_not_aborted :
@@ -159,7 +161,7 @@ module crs_chien_forney_chk
       end_pop |-> end_count_q != '0);
 
   // correction slots
-  for (genvar tag = 0; tag < Tags; tag++) begin : g_tag
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
     landed_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         landed_q[tag] <= (T_W + 1)'(T_LIMIT));
@@ -173,7 +175,7 @@ module crs_chien_forney_chk
     )) |-> landed_q[ctx_tag+TagBits'(slot)] == '0);
   end
 
-  for (genvar slot = 0; slot < Picks; slot++) begin : g_slot
+  for (genvar slot = 0; slot < PICKS; slot++) begin : g_slot
     tag_free_on_emit :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         emit && land_valid[slot] |-> land_tag[slot] != emit_tag);
@@ -246,8 +248,11 @@ module crs_chien_forney_chk
 endmodule
 
 bind crs_chien_forney crs_chien_forney_chk #(
-    .BEAT_SYMS(BEAT_SYMS),
-    .T_LIMIT  (T_LIMIT)
+    .BEAT_SYMS     (BEAT_SYMS),
+    .T_LIMIT       (T_LIMIT),
+    .REPLAY_LATENCY(REPLAY_LATENCY),
+    .TAGS          (TAGS),
+    .PICKS         (PICKS)
 ) u_crs_chien_forney_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -257,7 +262,7 @@ bind crs_chien_forney crs_chien_forney_chk #(
     .chien_queue_wr_valid_q(chien_queue_wr_valid_q),
     .chien_queue_wr_entry_q(chien_queue_wr_entry_q),
     .chien_queue_wr_desc_q (chien_queue_wr_desc_q),
-    .lookup_sop            (u_replay.ring_sop_q[bm_chien_ctx_q.start_row[7:0]]),
+    .lookup_sop            (u_replay.ring_sop_q[u_replay.lookup_addr]),
     .result_push           (u_start.fifo_push),
     .result_pop            (u_start.fifo_pop),
     .result_count_q        (u_start.fifo_count_q),
