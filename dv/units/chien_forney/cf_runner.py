@@ -37,18 +37,22 @@ BUILDS = {
     # another primitive polynomial, FCR = 0 and a shorter N_MAX
     "small_alt": dict(GF_M=8, BEAT_SYMS=16, N_MAX=240,
                       GF_POLY=int(list(galois.primitive_polys(2, 8))[1]), FCR=0),
+    # the layout parameters of the unit in syn/config.mk
+    "reduced": dict(GF_M=10, BEAT_SYMS=4, N_MAX=1023, GF_POLY=0x409, FCR=1, T_LIMIT=2,
+                    REPLAY_LATENCY=64, TAGS=8, PICKS=1),
 }
 
 
-def run_build(build, seed=1):
+def run_build(build, seed=1, test_module="chien_forney_tb"):
     params = BUILDS[build]
     env = {f"CF_{name}": str(value) for name, value in params.items()}
     env["CF_SEED"] = str(seed)
     # galois compiles its own asserts with numba, so only the bench is rewritten
-    env["COCOTB_REWRITE_ASSERTION_FILES"] = "chien_forney_tb.py cf_stream.py rs_model.py"
+    env["COCOTB_REWRITE_ASSERTION_FILES"] = ("chien_forney_tb.py chien_forney_reduced_tb.py cf_stream.py "
+                                             "rs_model.py")
     run(
         toplevel="crs_chien_forney",
-        test_module="chien_forney_tb",
+        test_module=test_module,
         test_dir=HERE,
         sources=SOURCES,
         build_name=str(ROOT / "build" / "chien" / build),
