@@ -144,7 +144,12 @@ one write per codeword in codeword order, within 220 cycles of the block's end
 row. The unit parameter ``T_LIMIT`` (default ``T_MAX`` = 16) bounds the locator
 terms that the unit stores and evaluates and the corrections that it keeps per
 codeword. A build with a smaller value fails every locator of a higher degree
-and is used for the layout of the unit alone.
+and is used for the layout of the unit alone. Three more unit parameters serve
+that layout as well, each with the shipped value as its default:
+``REPLAY_LATENCY`` (default ``HARD_LATENCY``) sets how far the replay runs
+behind the marks, ``TAGS`` (default 16) the codewords in flight between their
+start and their queue write, and ``PICKS`` (default 2) the roots that enter the
+inverters a cycle.
 
 ``HARD_LATENCY`` covers the slowest block: 72 rows from its start row to its
 end row (65 beats and 8 idle cycles), 39 cycles until its fourth syndrome set

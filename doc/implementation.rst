@@ -536,6 +536,64 @@ does not shrink with the beat, so these units also take a lower code limit
 stay, and the sums and selections over the parity symbols or locator terms
 are shorter than in the block.
 
+At t = 4 ``crs_chien_forney`` still maps to 99,190 cells. Most of it is sized
+by the replay delay and by the codewords in flight rather than by the locator
+terms: the 256-row replay ring, the 17 solver results that wait for their
+start row, the contexts and corrections of 16 codewords and the two inverters.
+Three more unit parameters size these for layout. The ring also keeps only the
+lane bits of the mark indices in every build, two at 4 symbols a beat.
+
+.. list-table:: Size parameters of ``crs_chien_forney``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Layout
+     - Sizes
+   * - ``T_LIMIT``
+     - 16 (``T_MAX``)
+     - 2
+     - locator terms stored, stepped and evaluated, the root queue and the
+       corrections kept per codeword
+   * - ``REPLAY_LATENCY``
+     - 168 (``HARD_LATENCY``)
+     - 64
+     - the replay ring (the next power of two of rows) and the waiting solver
+       results (``REPLAY_LATENCY`` / ``CW_MIN_CYCLES`` + 2)
+   * - ``TAGS``
+     - 16
+     - 8
+     - the contexts, corrections and root counts by tag and the queue of ended
+       codewords
+   * - ``PICKS``
+     - 2
+     - 1
+     - the roots taken from the root queue a cycle, one inverter each
+
+At these values the unit maps to 35,887 cells (``make -C syn
+unit-crs_chien_forney LAYOUT=1``). The replay register, the six start stages,
+the evaluator banks, the four compaction stages, the root queue, the inverter
+and the descriptor register stay. The worst register path still runs from the
+read pointer of the ended codewords through the emit decision (+1,225 ps, and
++1,115 ps with only ``T_LIMIT`` 4), and the worst input path from the row
+number of the marks into the replay ring (+1,163 ps at the ring write, and
++979 ps through the read of 256 rows). The ring read, the waiting results, the
+selects by tag, the pick select and the sums over locator terms are shorter
+than in the block.
+
+This build decodes a block only when the last solver result of the block comes
+at most ``REPLAY_LATENCY`` − 8 cycles after its start row, because the start
+values of that result reach the head 8 cycles after it. At 4 symbols a beat,
+with results 17 cycles after the end row and 11 cycles apart, this covers
+single codewords up to about 155 symbols and 2-way blocks of codewords up to
+about 55 symbols, but no 4-way block, which spans at least 44 rows.
+Eight tags and one root a cycle are enough for that traffic.
+``dv/units/chien_forney/test_chien_forney_reduced.py`` runs the unit at the
+layout parameters with 48 such blocks (``reduced_traffic``), t up to 2, split
+rows, idle rows between blocks and errors up to t + 4. Its results come 17
+cycles after the end row and 11 cycles apart, and the last one of every block
+at least one cycle inside that limit.
+
 ``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
 modules inside them at a reduced count, instead of as glue beside
 ``crs_chase_lane`` and ``crs_hdr_ctx``. ``crs_chase`` keeps one solver lane
@@ -636,8 +694,8 @@ Layout settings
        21 corrections of a descriptor are applied)
    * - ``crs_chien_forney``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``T_LIMIT`` 4 (locators of degree 4 at most, 99,190 cells, still above
-       the size of a run)
+       ``T_LIMIT`` 2, ``REPLAY_LATENCY`` 64, ``TAGS`` 8, ``PICKS`` 1 (locators
+       of degree 2 at most, single codewords and 2-way blocks, 35,887 cells)
    * - ``crs_encoder``
      - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
        ``PAR`` 4 (t = 2, 27,427 cells)

@@ -83,12 +83,19 @@ PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4 CORR_LIMIT 4
 PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 8 GF_POLY 1033 FCR 1 CTX_W 61 OUT_GAP 11
 
 # 210,383 cells at 4 symbols a beat, the least that interleaving allows, and
-# 99,190 with locators of degree 4 at most (T_LIMIT 4, t = 4 as for crs_bm).
-# The result queue, the evaluators, the root queue and the corrections of 16
-# codewords in flight shrink with T_LIMIT. The 256-row replay ring, the
-# contexts of the 16 codewords and the two inverters do not, so the unit is
-# still three times the size of a run.
-PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1 T_LIMIT 4
+# 99,190 with locators of degree 4 at most (T_LIMIT 4). Most of the rest is the
+# 256-row replay ring, the 17 solver results that wait for their start row,
+# the contexts and corrections of 16 codewords in flight and the two
+# inverters. Replaying 64 rows behind the marks (REPLAY_LATENCY 64), 8
+# codewords in flight (TAGS 8), one root a cycle (PICKS 1) and locators of
+# degree 2 at most (T_LIMIT 2, t = 2 as for crs_encoder) bring it to 35,887
+# cells. Every register stage stays, and so do the worst paths, from the
+# ended codewords through the emit decision and from the row number into the
+# ring. Only the ring, the waiting results, the selects by tag, the pick select
+# and the sums over locator terms are shorter. A block is decoded only when its
+# last solver result comes at most 56 cycles after its start row, which at 4
+# symbols a beat covers single codewords and 2-way blocks but no 4-way block.
+PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1 T_LIMIT 2 REPLAY_LATENCY 64 TAGS 8 PICKS 1
 
 # 157,254 cells at 8 symbols a beat, 27,427 with 4 parity symbols (PAR 4,
 # t = 2). The syndromes, solver terms and parity sets of four codeword slots do
