@@ -1,29 +1,33 @@
 module crs_hdr_check
   import crs_pkg::*;
-(
+#(
+    parameter  int unsigned ROWS    = HDR_ROWS_MAX,
+    parameter  int unsigned BITS    = HDR_BITS_MAX,
+    parameter  int unsigned M_LIMIT = HDR_M_MAX,
+    localparam int unsigned Syms    = (1 << M_LIMIT) - 1
+) (
     input logic clk,
 
-    input logic                                      start,
-    input logic [HDR_BITS_MAX-1:0]                   word_hard,
-    input logic [HDR_BITS_MAX-1:0][      CONF_W-1:0] word_conf,
-    input logic [HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] h_rows,
-    input logic [   HDR_BIT_W-1:0]                   word_bits,
-    input logic [     HDR_M_W-1:0]                   m,
+    input logic                             start,
+    input logic [     BITS-1:0]             word_hard,
+    input logic [     BITS-1:0][CONF_W-1:0] word_conf,
+    input logic [     ROWS-1:0][  BITS-1:0] h_rows,
+    input logic [HDR_BIT_W-1:0]             word_bits,
+    input logic [  HDR_M_W-1:0]             m,
 
-    output logic                                            codeword_q,
-    output logic [HDR_N_MAX-1:0][HDR_M_MAX-1:0]             sym_hard_q,
-    output logic [HDR_N_MAX-1:0][HDR_M_MAX-1:0][CONF_W-1:0] sym_conf_q,
-    output logic [HDR_N_MAX-1:0][HDR_SUM_W-1:0]             sym_sum_q
+    output logic                                       codeword_q,
+    output logic [Syms-1:0][  M_LIMIT-1:0]             sym_hard_q,
+    output logic [Syms-1:0][  M_LIMIT-1:0][CONF_W-1:0] sym_conf_q,
+    output logic [Syms-1:0][HDR_SUM_W-1:0]             sym_sum_q
 );
 
-  localparam int unsigned Bits = HDR_BITS_MAX;
-  localparam int unsigned Syms = HDR_N_MAX;
+  localparam int unsigned Bits = BITS;
   localparam int unsigned MMin = 2;
 
   // bits outside the header are dropped
   logic [Bits-1:0]             hard;
   // verilator lint_off UNUSEDSIGNAL
-  // 63 symbols of 6 bits leave the top confidences out
+  // the widest full-length code leaves the top confidences out
   logic [Bits-1:0][CONF_W-1:0] conf;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -35,24 +39,24 @@ module crs_hdr_check
   end
 
   // syndrome
-  logic [HDR_ROWS_MAX-1:0] syndrome;
+  logic [ROWS-1:0] syndrome;
 
   always_comb begin
-    for (int unsigned row = 0; row < HDR_ROWS_MAX; row++) begin
+    for (int unsigned row = 0; row < ROWS; row++) begin
       syndrome[row] = ^(hard & h_rows[row]);
     end
   end
 
   // symbols of m bits
-  logic [HDR_M_MAX:MMin][     Syms-1:0][HDR_M_MAX-1:0]             hard_split;
-  logic [HDR_M_MAX:MMin][     Syms-1:0][HDR_M_MAX-1:0][CONF_W-1:0] conf_split;
-  logic [      Syms-1:0][HDR_M_MAX-1:0]                            sym_hard;
-  logic [      Syms-1:0][HDR_M_MAX-1:0][   CONF_W-1:0]             sym_conf;
-  logic [      Syms-1:0][HDR_SUM_W-1:0]                            sym_sum;
+  logic [M_LIMIT:MMin][     Syms-1:0][M_LIMIT-1:0]             hard_split;
+  logic [M_LIMIT:MMin][     Syms-1:0][M_LIMIT-1:0][CONF_W-1:0] conf_split;
+  logic [    Syms-1:0][  M_LIMIT-1:0]                          sym_hard;
+  logic [    Syms-1:0][  M_LIMIT-1:0][ CONF_W-1:0]             sym_conf;
+  logic [    Syms-1:0][HDR_SUM_W-1:0]                          sym_sum;
 
-  for (genvar mm = MMin; mm <= HDR_M_MAX; mm++) begin : g_split
+  for (genvar mm = MMin; mm <= M_LIMIT; mm++) begin : g_split
     for (genvar t = 0; t < Syms; t++) begin : g_sym
-      for (genvar q = 0; q < HDR_M_MAX; q++) begin : g_bit
+      for (genvar q = 0; q < M_LIMIT; q++) begin : g_bit
         if ((q < mm) && (t * mm + q < Bits)) begin : g_in
           assign hard_split[mm][t][q] = hard[t*mm+q];
           assign conf_split[mm][t][q] = conf[t*mm+q];
@@ -67,7 +71,7 @@ module crs_hdr_check
   always_comb begin
     sym_hard = '0;
     sym_conf = '0;
-    for (int unsigned mm = MMin; mm <= HDR_M_MAX; mm++) begin
+    for (int unsigned mm = MMin; mm <= M_LIMIT; mm++) begin
       if (m == HDR_M_W'(mm)) begin
         sym_hard = hard_split[mm];
         sym_conf = conf_split[mm];
@@ -78,7 +82,7 @@ module crs_hdr_check
   always_comb begin
     for (int unsigned t = 0; t < Syms; t++) begin
       sym_sum[t] = '0;
-      for (int unsigned q = 0; q < HDR_M_MAX; q++) begin
+      for (int unsigned q = 0; q < M_LIMIT; q++) begin
         sym_sum[t] = sym_sum[t] + HDR_SUM_W'(sym_conf[t][q]);
       end
     end

@@ -36,13 +36,29 @@ module crs_hdr_dec
     output logic [1:0] hdr_regs_hbank_busy_q
 );
 
-  localparam int unsigned Bits = HDR_BITS_MAX;
+  // widest symbol of a full-length header code that fits a row
+  function automatic int unsigned fitted_m(input int unsigned bits);
+    int unsigned widest = 0;
+    for (int unsigned mm = 2; mm <= HDR_M_MAX; mm++) begin
+      if (mm * ((1 << mm) - 1) <= bits) widest = mm;
+    end
+    return widest;
+  endfunction
+
+  localparam int unsigned MLimit = fitted_m(HDR_BITS);
+  localparam int unsigned Syms = (1 << MLimit) - 1;
+  localparam int unsigned Bits = HDR_BITS;
   localparam int unsigned Beats = (Bits + SymsW - 1) / SymsW;
   localparam int unsigned BeatW = (Beats > 1) ? $clog2(Beats + 1) : 1;
   localparam int unsigned AgeW = $clog2(DEADLINE + 1);
   // search end to merge: result stages, the state change and the merge register
   localparam int unsigned ResultCycles = 8;
   localparam logic [AgeW-1:0] AbandonAge = AgeW'(DEADLINE - ResultCycles);
+
+  if (HDR_CONTEXTS < 1 || HDR_CONTEXTS > HDR_SEQ_MAX || HDR_ROWS < 1 || HDR_ROWS > HDR_ROWS_MAX ||
+      HDR_BITS > HDR_BITS_MAX || MLimit == 0) begin : g_check
+    $error("crs_hdr_dec: unsupported parameters");
+  end
 
   typedef enum logic [2:0] {
     HDR_IDLE,
@@ -137,30 +153,21 @@ module crs_hdr_dec
   assign take = end_q && (state_q == HDR_IDLE);
 
   // header in flight
-  logic                                         bank_q;
-  logic                                         bank_sel;
-  crs_profile_t                                 prof_q;
-  logic            [      QIDX_W-1:0]           entry_q;
+  logic                                     bank_q;
+  logic                                     bank_sel;
+  crs_profile_t                             prof_q;
+  logic            [  QIDX_W-1:0]           entry_q;
   // verilator lint_off UNUSEDSIGNAL
   // the framing and check fields are used at the take only
-  crs_hbank_desc_t                              desc_q;
+  crs_hbank_desc_t                          desc_q;
   // verilator lint_on UNUSEDSIGNAL
-  crs_hbank_desc_t                              take_desc;
-  logic            [HDR_ROWS_MAX-1:0]           parity_mask_q;
-  logic            [HDR_ROWS_MAX-1:0][Bits-1:0] h_rows;
-  logic            [        AgeW-1:0]           age_q;
+  crs_hbank_desc_t                          take_desc;
+  logic            [HDR_ROWS-1:0]           parity_mask_q;
+  logic            [HDR_ROWS-1:0][Bits-1:0] h_rows;
+  logic            [    AgeW-1:0]           age_q;
 
-  assign bank_sel = (state_q == HDR_IDLE) ? end_bank_q : bank_q;
-
-  // H rows past the bank's size read as zero
-  for (genvar row = 0; row < HDR_ROWS_MAX; row++) begin : g_h_row
-    if (row < HDR_ROWS) begin : g_bank_row
-      assign h_rows[row] = Bits'(regs_hdr_hbank_rows_q[bank_sel][row]);
-    end else begin : g_zero_row
-      assign h_rows[row] = '0;
-    end
-  end
-
+  assign bank_sel  = (state_q == HDR_IDLE) ? end_bank_q : bank_q;
+  assign h_rows    = regs_hdr_hbank_rows_q[bank_sel];
   assign take_desc = regs_hdr_hbank_desc_q[end_bank_q];
 
   always_ff @(posedge clk) begin
@@ -169,17 +176,21 @@ module crs_hdr_dec
       prof_q        <= end_prof_q;
       entry_q       <= end_entry_q;
       desc_q        <= take_desc;
-      parity_mask_q <= ~({HDR_ROWS_MAX{1'b1}} << take_desc.parity_bits);
+      parity_mask_q <= ~({HDR_ROWS{1'b1}} << take_desc.parity_bits);
     end
   end
 
   // check against H
-  logic                                            codeword;
-  logic [HDR_N_MAX-1:0][HDR_M_MAX-1:0]             sym_hard;
-  logic [HDR_N_MAX-1:0][HDR_M_MAX-1:0][CONF_W-1:0] sym_conf;
-  logic [HDR_N_MAX-1:0][HDR_SUM_W-1:0]             sym_sum;
+  logic                                       codeword;
+  logic [Syms-1:0][   MLimit-1:0]             sym_hard;
+  logic [Syms-1:0][   MLimit-1:0][CONF_W-1:0] sym_conf;
+  logic [Syms-1:0][HDR_SUM_W-1:0]             sym_sum;
 
-  crs_hdr_check u_check (
+  crs_hdr_check #(
+      .ROWS   (HDR_ROWS),
+      .BITS   (Bits),
+      .M_LIMIT(MLimit)
+  ) u_check (
       .clk       (clk),
       .start     (take),
       .word_hard (cap_hard_q),
@@ -194,18 +205,21 @@ module crs_hdr_dec
   );
 
   // ranking
-  logic                                  rank_start;
-  logic                                  rank_done;
-  logic [HDR_SEQ_MAX-1:0][  HDR_M_W-1:0] rank_square;
-  logic [HDR_SEQ_MAX-1:0][  HDR_N_W-1:0] rank_shift;
+  logic                                   rank_start;
+  logic                                   rank_done;
+  logic [HDR_CONTEXTS-1:0][  HDR_M_W-1:0] rank_square;
+  logic [HDR_CONTEXTS-1:0][  HDR_N_W-1:0] rank_shift;
   // verilator lint_off UNUSEDSIGNAL
   // kept for the checker and the testbench
-  logic [HDR_SEQ_MAX-1:0][HDR_IBC_W-1:0] rank_ibc;
+  logic [HDR_CONTEXTS-1:0][HDR_IBC_W-1:0] rank_ibc;
   // verilator lint_on UNUSEDSIGNAL
 
   assign rank_start = (state_q == HDR_CHECK) && !codeword;
 
-  crs_hdr_rank u_rank (
+  crs_hdr_rank #(
+      .CONTEXTS(HDR_CONTEXTS),
+      .M_LIMIT (MLimit)
+  ) u_rank (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (rank_start),
@@ -222,16 +236,19 @@ module crs_hdr_dec
   );
 
   // permuted words into the contexts
-  logic                                              load_start;
-  logic                                              load_done;
-  logic                                              load_valid;
-  logic                                              load_parity;
-  logic [HDR_SEQ_MAX-1:0][HDR_M_MAX-1:0]             load_hard;
-  logic [HDR_SEQ_MAX-1:0][HDR_M_MAX-1:0][CONF_W-1:0] load_conf;
+  logic                                               load_start;
+  logic                                               load_done;
+  logic                                               load_valid;
+  logic                                               load_parity;
+  logic [HDR_CONTEXTS-1:0][HDR_M_MAX-1:0]             load_hard;
+  logic [HDR_CONTEXTS-1:0][HDR_M_MAX-1:0][CONF_W-1:0] load_conf;
 
   assign load_start = (state_q == HDR_RANK) && rank_done;
 
-  crs_hdr_perm u_perm (
+  crs_hdr_perm #(
+      .CONTEXTS(HDR_CONTEXTS),
+      .M_LIMIT (MLimit)
+  ) u_perm (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (load_start),
@@ -250,21 +267,21 @@ module crs_hdr_dec
   );
 
   // sequential search
-  logic                                     search_start;
-  logic                                     search_end;
-  logic                                     abandon;
-  logic [HDR_SEQ_MAX-1:0]                   ctx_valid;
-  logic [HDR_SEQ_MAX-1:0]                   ctx_found;
-  logic [HDR_SEQ_MAX-1:0][HDR_METRIC_W-1:0] ctx_best;
-  logic [HDR_SEQ_MAX-1:0][HDR_BITS_MAX-1:0] ctx_taken;
-  logic [HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] ctx_state;
-  logic [HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] ctx_parity_hard;
+  logic                                      search_start;
+  logic                                      search_end;
+  logic                                      abandon;
+  logic [HDR_CONTEXTS-1:0]                   ctx_valid;
+  logic [HDR_CONTEXTS-1:0]                   ctx_found;
+  logic [HDR_CONTEXTS-1:0][HDR_METRIC_W-1:0] ctx_best;
+  logic [HDR_CONTEXTS-1:0][        Bits-1:0] ctx_taken;
+  logic [HDR_CONTEXTS-1:0][    HDR_ROWS-1:0] ctx_state;
+  logic [HDR_CONTEXTS-1:0][    HDR_ROWS-1:0] ctx_parity_hard;
   // verilator lint_off UNUSEDSIGNAL
   // counts for the checker and the testbench
-  logic [HDR_SEQ_MAX-1:0][ HDR_LIMIT_W-1:0] ctx_ext;
-  logic [HDR_SEQ_MAX-1:0][  HDR_STEP_W-1:0] ctx_steps;
-  logic [HDR_GRANT_W-1:0]                   granted;
-  logic [ HDR_STEP_W-1:0]                   search_cycles;
+  logic [HDR_CONTEXTS-1:0][ HDR_LIMIT_W-1:0] ctx_ext;
+  logic [HDR_CONTEXTS-1:0][  HDR_STEP_W-1:0] ctx_steps;
+  logic [ HDR_GRANT_W-1:0]                   granted;
+  logic [  HDR_STEP_W-1:0]                   search_cycles;
   // verilator lint_on UNUSEDSIGNAL
 
   assign search_start = (state_q == HDR_LOAD) && load_done;
@@ -273,7 +290,7 @@ module crs_hdr_dec
   crs_hdr_search #(
       .CONTEXTS(HDR_CONTEXTS),
       .ROWS    (HDR_ROWS),
-      .BITS    (HDR_BITS)
+      .BITS    (Bits)
   ) u_search (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -283,7 +300,7 @@ module crs_hdr_dec
       .metric       (desc_q.metric),
       .delta_t      (desc_q.delta_t),
       .bias         (desc_q.bias),
-      .limit        (desc_q.limit),
+      .limit        (desc_q.limit[HDR_CONTEXTS-1:0]),
       .step_limit   (desc_q.step_limit),
       .seqs         (desc_q.seqs),
       .h_rows       (h_rows),
@@ -307,20 +324,25 @@ module crs_hdr_dec
   );
 
   // result
-  logic                    result_go;
-  logic                    result_done;
-  logic                    result_fail;
-  logic                    result_lowconf;
-  logic [       CNT_W-1:0] result_corr_cnt;
-  logic [HDR_BITS_MAX-1:0] result_mask;
+  logic                 result_go;
+  logic                 result_done;
+  logic                 result_fail;
+  logic                 result_lowconf;
+  logic [    CNT_W-1:0] result_corr_cnt;
+  logic [     Bits-1:0] result_mask;
   // verilator lint_off UNUSEDSIGNAL
   // for the testbench
-  logic [   HDR_SEQ_W-1:0] result_winner;
+  logic [HDR_SEQ_W-1:0] result_winner;
   // verilator lint_on UNUSEDSIGNAL
 
   assign result_go = (state_q == HDR_SEARCH) && search_end;
 
-  crs_hdr_result u_result (
+  crs_hdr_result #(
+      .CONTEXTS(HDR_CONTEXTS),
+      .ROWS    (HDR_ROWS),
+      .BITS    (Bits),
+      .M_LIMIT (MLimit)
+  ) u_result (
       .clk        (clk),
       .rst_n      (rst_n),
       .go         (result_go),
@@ -387,7 +409,7 @@ module crs_hdr_dec
       merge_desc.fail     = result_fail;
       merge_desc.lowconf  = result_lowconf;
       merge_desc.corr_cnt = result_corr_cnt;
-      merge_desc.mask     = result_mask;
+      merge_desc.mask     = HDR_BITS_MAX'(result_mask);
     end
   end
 

@@ -1,24 +1,28 @@
 module crs_hdr_rank
   import crs_pkg::*;
-(
+#(
+    parameter  int unsigned CONTEXTS = HDR_SEQ_MAX,
+    parameter  int unsigned M_LIMIT  = HDR_M_MAX,
+    localparam int unsigned Syms     = (1 << M_LIMIT) - 1
+) (
     input logic clk,
     input logic rst_n,
 
     input logic                                         start,
-    input logic          [HDR_N_MAX-1:0][HDR_SUM_W-1:0] sym_sum,
+    input logic          [     Syms-1:0][HDR_SUM_W-1:0] sym_sum,
     input logic          [  HDR_N_W-1:0]                n,
     input logic          [  HDR_N_W-1:0]                k,
     input logic          [  HDR_M_W-1:0]                m,
     input crs_hdr_mode_e                                mode,
     input logic          [HDR_SEQ_W-1:0]                seqs,
 
-    output logic                                  done_q,
-    output logic [HDR_SEQ_MAX-1:0][  HDR_M_W-1:0] rank_square_q,
-    output logic [HDR_SEQ_MAX-1:0][  HDR_N_W-1:0] rank_shift_q,
-    output logic [HDR_SEQ_MAX-1:0][HDR_IBC_W-1:0] rank_ibc_q
+    output logic                               done_q,
+    output logic [CONTEXTS-1:0][  HDR_M_W-1:0] rank_square_q,
+    output logic [CONTEXTS-1:0][  HDR_N_W-1:0] rank_shift_q,
+    output logic [CONTEXTS-1:0][HDR_IBC_W-1:0] rank_ibc_q
 );
 
-  localparam int unsigned Lanes = HDR_M_MAX;
+  localparam int unsigned Lanes = M_LIMIT;
 
   typedef enum logic [1:0] {
     RANK_IDLE,
@@ -50,7 +54,9 @@ module crs_hdr_rank
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     crs_hdr_rank_lane #(
-        .LANE(lane)
+        .LANE   (lane),
+        .ENTRIES(CONTEXTS),
+        .M_LIMIT(M_LIMIT)
     ) u_lane (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -142,11 +148,14 @@ module crs_hdr_rank
     end
   end
 
+  // sequences past the contexts are merged for their timing and not kept
   always_ff @(posedge clk) begin
-    if (merging) begin
-      rank_square_q[taken_q[HDR_SEQ_W-2:0]] <= pick_lane;
-      rank_shift_q[taken_q[HDR_SEQ_W-2:0]]  <= pick_shift;
-      rank_ibc_q[taken_q[HDR_SEQ_W-2:0]]    <= pick_ibc;
+    for (int unsigned seq = 0; seq < CONTEXTS; seq++) begin
+      if (merging && (taken_q == HDR_SEQ_W'(seq))) begin
+        rank_square_q[seq] <= pick_lane;
+        rank_shift_q[seq]  <= pick_shift;
+        rank_ibc_q[seq]    <= pick_ibc;
+      end
     end
   end
 

@@ -1,16 +1,19 @@
 module crs_hdr_rank_lane
   import crs_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter  int unsigned LANE    = 0,
+    parameter  int unsigned ENTRIES = HDR_SEQ_MAX,
+    parameter  int unsigned M_LIMIT = HDR_M_MAX,
+    localparam int unsigned Syms    = (1 << M_LIMIT) - 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                clear,
-    input logic [HDR_N_MAX-1:0][HDR_SUM_W-1:0] sym_sum,
-    input logic [  HDR_N_W-1:0]                n,
-    input logic [  HDR_N_W-1:0]                k,
-    input logic [  HDR_M_W-1:0]                m,
+    input logic                              clear,
+    input logic [   Syms-1:0][HDR_SUM_W-1:0] sym_sum,
+    input logic [HDR_N_W-1:0]                n,
+    input logic [HDR_N_W-1:0]                k,
+    input logic [HDR_M_W-1:0]                m,
 
     input logic               issue_valid,
     input logic [HDR_N_W-1:0] issue_shift,
@@ -22,24 +25,34 @@ module crs_hdr_rank_lane
     output logic                 busy
 );
 
-  localparam int unsigned Syms = HDR_N_MAX;
   localparam int unsigned Groups = 8;
   localparam int unsigned GroupSyms = (Syms + Groups - 1) / Groups;
   localparam int unsigned GroupW = HDR_SUM_W + $clog2(GroupSyms);
-  localparam int unsigned Entries = HDR_SEQ_MAX;
+  localparam int unsigned Entries = ENTRIES;
 
   typedef struct packed {
     logic [HDR_IBC_W-1:0] ibc;
     logic [HDR_N_W-1:0]   shift;
   } cand_t;
 
+  // degrees of the widest code, in M_LIMIT bits
+  logic [M_LIMIT-1:0] length;
+  logic [M_LIMIT-1:0] info_start;
+  logic [M_LIMIT-1:0] shift;
+
+  assign length     = M_LIMIT'(n);
+  assign info_start = M_LIMIT'(n - k);
+  assign shift      = M_LIMIT'(issue_shift);
+
   // squared degree of every received symbol
-  logic [Syms-1:0][HDR_N_W-1:0] square_q;
+  logic [Syms-1:0][M_LIMIT-1:0] square_q;
 
   always_ff @(posedge clk) begin
     if (clear) begin
       for (int unsigned t = 0; t < Syms; t++) begin
-        square_q[t] <= hdr_rotate(n - 1'b1 - HDR_N_W'(t), HDR_M_W'(LANE), m);
+        logic [M_LIMIT-1:0] degree;
+        degree = length - 1'b1 - M_LIMIT'(t);
+        square_q[t] <= M_LIMIT'(hdr_rotate(HDR_M_MAX'(degree), HDR_M_W'(LANE), m));
       end
     end
   end
@@ -48,19 +61,16 @@ module crs_hdr_rank_lane
   logic [   Syms-1:0][HDR_SUM_W-1:0] masked_s1;
   logic                              valid_s1;
   logic [HDR_N_W-1:0]                shift_s1;
-  logic [HDR_N_W-1:0]                info_start;
-
-  assign info_start = n - k;
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
       for (int unsigned t = 0; t < Syms; t++) begin
-        logic [HDR_N_W:0] degree;
-        degree = {1'b0, square_q[t]} + {1'b0, issue_shift};
-        if (degree >= {1'b0, n}) begin
-          degree = degree - {1'b0, n};
+        logic [M_LIMIT:0] degree;
+        degree = {1'b0, square_q[t]} + {1'b0, shift};
+        if (degree >= {1'b0, length}) begin
+          degree = degree - {1'b0, length};
         end
-        masked_s1[t] <= ((HDR_N_W'(t) < n) && (degree[HDR_N_W-1:0] >= info_start)) ?
+        masked_s1[t] <= ((HDR_N_W'(t) < n) && (degree[M_LIMIT-1:0] >= info_start)) ?
             sym_sum[t] : '0;
       end
       shift_s1 <= issue_shift;
@@ -127,10 +137,13 @@ module crs_hdr_rank_lane
     for (int unsigned slot = 0; slot < Entries; slot++) begin
       keep[slot] = entry_valid_q[slot] && (entry_q[slot].ibc >= cand_s3.ibc);
     end
+    keep_above[0] = 1'b1;
+    entry_down[0] = cand_s3;
+    for (int unsigned slot = 1; slot < Entries; slot++) begin
+      keep_above[slot] = keep[slot-1];
+      entry_down[slot] = entry_q[slot-1];
+    end
   end
-
-  assign keep_above = {keep[Entries-2:0], 1'b1};
-  assign entry_down = {entry_q[Entries-2:0], cand_s3};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,9 +151,9 @@ module crs_hdr_rank_lane
     end else if (clear) begin
       entry_valid_q <= '0;
     end else if (valid_s3) begin
-      entry_valid_q <= {entry_valid_q[Entries-2:0], 1'b1};
+      entry_valid_q <= Entries'({entry_valid_q, 1'b1});
     end else if (pop) begin
-      entry_valid_q <= {1'b0, entry_valid_q[Entries-1:1]};
+      entry_valid_q <= Entries'({1'b0, entry_valid_q} >> 1);
     end
   end
 
@@ -152,7 +165,9 @@ module crs_hdr_rank_lane
         end
       end
     end else if (pop) begin
-      entry_q <= {entry_q[Entries-1], entry_q[Entries-1:1]};
+      for (int unsigned slot = 0; slot + 1 < Entries; slot++) begin
+        entry_q[slot] <= entry_q[slot+1];
+      end
     end
   end
 

@@ -1,36 +1,42 @@
 module crs_hdr_result
   import crs_pkg::*;
-(
+#(
+    parameter int unsigned CONTEXTS = HDR_SEQ_MAX,
+    parameter int unsigned ROWS     = HDR_ROWS_MAX,
+    parameter int unsigned BITS     = HDR_BITS_MAX,
+    parameter int unsigned M_LIMIT  = HDR_M_MAX
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                      go,
-    input logic [ HDR_SEQ_MAX-1:0]                   valid,
-    input logic [ HDR_SEQ_MAX-1:0]                   found,
-    input logic [ HDR_SEQ_MAX-1:0][HDR_METRIC_W-1:0] best,
-    input logic [ HDR_SEQ_MAX-1:0][HDR_BITS_MAX-1:0] best_taken,
-    input logic [ HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] best_state,
-    input logic [ HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] parity_hard,
-    input logic [ HDR_SEQ_MAX-1:0][     HDR_M_W-1:0] rank_square,
-    input logic [ HDR_SEQ_MAX-1:0][     HDR_N_W-1:0] rank_shift,
-    input logic [   HDR_BIT_W-1:0]                   info_bits,
-    input logic [HDR_ROWS_MAX-1:0]                   parity_mask,
-    input logic [     HDR_N_W-1:0]                   n,
-    input logic [     HDR_M_W-1:0]                   m,
+    input logic                                   go,
+    input logic [ CONTEXTS-1:0]                   valid,
+    input logic [ CONTEXTS-1:0]                   found,
+    input logic [ CONTEXTS-1:0][HDR_METRIC_W-1:0] best,
+    input logic [ CONTEXTS-1:0][        BITS-1:0] best_taken,
+    input logic [ CONTEXTS-1:0][        ROWS-1:0] best_state,
+    input logic [ CONTEXTS-1:0][        ROWS-1:0] parity_hard,
+    input logic [ CONTEXTS-1:0][     HDR_M_W-1:0] rank_square,
+    input logic [ CONTEXTS-1:0][     HDR_N_W-1:0] rank_shift,
+    input logic [HDR_BIT_W-1:0]                   info_bits,
+    input logic [     ROWS-1:0]                   parity_mask,
+    input logic [  HDR_N_W-1:0]                   n,
+    input logic [  HDR_M_W-1:0]                   m,
 
-    output logic                    done_q,
-    output logic                    fail_q,
-    output logic                    lowconf_q,
-    output logic [       CNT_W-1:0] corr_cnt_q,
-    output logic [HDR_BITS_MAX-1:0] mask_q,
-    output logic [   HDR_SEQ_W-1:0] winner_q
+    output logic                 done_q,
+    output logic                 fail_q,
+    output logic                 lowconf_q,
+    output logic [    CNT_W-1:0] corr_cnt_q,
+    output logic [     BITS-1:0] mask_q,
+    output logic [HDR_SEQ_W-1:0] winner_q
 );
 
-  localparam int unsigned Seqs = HDR_SEQ_MAX;
-  localparam int unsigned SeqIdxW = $clog2(Seqs);
-  localparam int unsigned Levels = SeqIdxW;
-  localparam int unsigned Syms = HDR_N_MAX;
-  localparam int unsigned Bits = HDR_BITS_MAX;
+  localparam int unsigned Seqs = CONTEXTS;
+  localparam int unsigned Levels = $clog2(Seqs);
+  localparam int unsigned SeqIdxW = (Levels > 0) ? Levels : 1;
+  localparam int unsigned Leaves = 1 << Levels;
+  localparam int unsigned Syms = (1 << M_LIMIT) - 1;
+  localparam int unsigned Bits = BITS;
   localparam int unsigned MMin = 2;
 
   typedef struct packed {
@@ -40,9 +46,9 @@ module crs_hdr_result
   } cand_t;
 
   // stage 1: winner, the first valid sequence or else the best stored path
-  logic                          first_valid;
-  logic  [SeqIdxW-1:0]           first_seq;
-  cand_t [   Levels:0][Seqs-1:0] tree;
+  logic                            first_valid;
+  logic  [SeqIdxW-1:0]             first_seq;
+  cand_t [   Levels:0][Leaves-1:0] tree;
 
   always_comb begin
     first_valid = 1'b0;
@@ -56,13 +62,14 @@ module crs_hdr_result
   end
 
   // pairwise tree, the lower sequence wins on equal metrics
+  // Leaves past the last context are never found, so they never win.
   always_comb begin
     tree = '0;
     for (int unsigned seq = 0; seq < Seqs; seq++) begin
       tree[0][seq] = '{found: found[seq], best: best[seq], seq: SeqIdxW'(seq)};
     end
-    for (int unsigned level = 0; level < Levels; level++) begin
-      for (int unsigned pair = 0; pair < (Seqs >> (level + 1)); pair++) begin
+    for (int level = 0; level < int'(Levels); level++) begin
+      for (int unsigned pair = 0; pair < (Leaves >> (level + 1)); pair++) begin
         cand_t low;
         cand_t high;
         low  = tree[level][2*pair];
@@ -98,25 +105,29 @@ module crs_hdr_result
   end
 
   // stage 2: changed bits in permuted order, and where each received symbol went
-  logic                                 valid_s2;
-  logic                                 fail_s2;
-  logic                                 lowconf_s2;
-  logic [     SeqIdxW-1:0]              seq_s2;
+  logic                            valid_s2;
+  logic                            fail_s2;
+  logic                            lowconf_s2;
+  logic [SeqIdxW-1:0]              seq_s2;
   // verilator lint_off UNUSEDSIGNAL
-  // 63 symbols of 6 bits leave the top bits out
-  logic [        Bits-1:0]              perm_mask_s2;
+  // the widest full-length code leaves the top bits out
+  logic [   Bits-1:0]              perm_mask_s2;
   // verilator lint_on UNUSEDSIGNAL
-  logic [        Syms-1:0][HDR_N_W-1:0] target_s2;
-  logic [     HDR_M_W-1:0]              square_s2;
-  logic [        Bits-1:0]              parity_wide;
-  logic [HDR_ROWS_MAX-1:0]              parity_changed;
-  logic [     HDR_M_W-1:0]              square_s1;
-  logic [     HDR_N_W-1:0]              shift_s1;
+  logic [   Syms-1:0][M_LIMIT-1:0] target_s2;
+  logic [HDR_M_W-1:0]              square_s2;
+  logic [   Bits-1:0]              parity_wide;
+  logic [   ROWS-1:0]              parity_changed;
+  logic [HDR_M_W-1:0]              square_s1;
+  logic [M_LIMIT-1:0]              shift_s1;
+  logic [M_LIMIT-1:0]              length;
 
   assign square_s1 = rank_square[seq_s1];
-  assign shift_s1 = rank_shift[seq_s1];
   assign parity_changed = (best_state[seq_s1] ^ parity_hard[seq_s1]) & parity_mask;
   assign parity_wide = Bits'(parity_changed);
+
+  // degrees of the widest code, in M_LIMIT bits
+  assign shift_s1 = M_LIMIT'(rank_shift[seq_s1]);
+  assign length = M_LIMIT'(n);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,23 +145,26 @@ module crs_hdr_result
       square_s2    <= square_s1;
       perm_mask_s2 <= fail_s1 ? '0 : best_taken[seq_s1] | (parity_wide << info_bits);
       for (int unsigned t = 0; t < Syms; t++) begin
-        logic [HDR_N_W:0] degree;
-        degree = {1'b0, hdr_rotate(n - 1'b1 - HDR_N_W'(t), square_s1, m)} + {1'b0, shift_s1};
-        if (degree >= {1'b0, n}) begin
-          degree = degree - {1'b0, n};
+        logic [M_LIMIT-1:0] squared;
+        logic [  M_LIMIT:0] degree;
+        squared = length - 1'b1 - M_LIMIT'(t);
+        squared = M_LIMIT'(hdr_rotate(HDR_M_MAX'(squared), square_s1, m));
+        degree  = {1'b0, squared} + {1'b0, shift_s1};
+        if (degree >= {1'b0, length}) begin
+          degree = degree - {1'b0, length};
         end
-        target_s2[t] <= n - 1'b1 - degree[HDR_N_W-1:0];
+        target_s2[t] <= length - 1'b1 - degree[M_LIMIT-1:0];
       end
     end
   end
 
   // stage 3: back to received order
-  logic [HDR_M_MAX:MMin][     Syms-1:0][HDR_M_MAX-1:0] perm_split;
-  logic [      Syms-1:0][HDR_M_MAX-1:0]                perm_syms;
+  logic [M_LIMIT:MMin][   Syms-1:0][M_LIMIT-1:0] perm_split;
+  logic [    Syms-1:0][M_LIMIT-1:0]              perm_syms;
 
-  for (genvar mm = MMin; mm <= HDR_M_MAX; mm++) begin : g_split
+  for (genvar mm = MMin; mm <= M_LIMIT; mm++) begin : g_split
     for (genvar t = 0; t < Syms; t++) begin : g_sym
-      for (genvar q = 0; q < HDR_M_MAX; q++) begin : g_bit
+      for (genvar q = 0; q < M_LIMIT; q++) begin : g_bit
         if ((q < mm) && (t * mm + q < Bits)) begin : g_in
           assign perm_split[mm][t][q] = perm_mask_s2[t*mm+q];
         end else begin : g_out
@@ -162,18 +176,21 @@ module crs_hdr_result
 
   always_comb begin
     perm_syms = '0;
-    for (int unsigned mm = MMin; mm <= HDR_M_MAX; mm++) begin
+    for (int unsigned mm = MMin; mm <= M_LIMIT; mm++) begin
       if (m == HDR_M_W'(mm)) begin
         perm_syms = perm_split[mm];
       end
     end
   end
 
-  logic                              valid_s3;
-  logic                              fail_s3;
-  logic                              lowconf_s3;
-  logic [SeqIdxW-1:0]                seq_s3;
-  logic [   Syms-1:0][HDR_M_MAX-1:0] recv_syms_s3;
+  logic                            valid_s3;
+  logic                            fail_s3;
+  logic                            lowconf_s3;
+  logic [SeqIdxW-1:0]              seq_s3;
+  logic [   Syms-1:0][M_LIMIT-1:0] recv_syms_s3;
+  logic [HDR_M_W-1:0]              unsquare_s2;
+
+  assign unsquare_s2 = hdr_unrotate(square_s2, m);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,17 +206,18 @@ module crs_hdr_result
       lowconf_s3 <= lowconf_s2;
       seq_s3     <= seq_s2;
       for (int unsigned t = 0; t < Syms; t++) begin
-        recv_syms_s3[t] <= (HDR_N_W'(t) < n) ?
-            hdr_rotate(perm_syms[target_s2[t]], hdr_unrotate(square_s2, m), m) : '0;
+        logic [M_LIMIT-1:0] symbol;
+        symbol = M_LIMIT'(hdr_rotate(HDR_M_MAX'(perm_syms[target_s2[t]]), unsquare_s2, m));
+        recv_syms_s3[t] <= (HDR_N_W'(t) < n) ? symbol : '0;
       end
     end
   end
 
   // stage 4: packed mask and symbol weights
-  logic [HDR_M_MAX:MMin][Bits-1:0] recv_join;
-  logic [      Bits-1:0]           recv_mask;
+  logic [M_LIMIT:MMin][Bits-1:0] recv_join;
+  logic [    Bits-1:0]           recv_mask;
 
-  for (genvar mm = MMin; mm <= HDR_M_MAX; mm++) begin : g_join
+  for (genvar mm = MMin; mm <= M_LIMIT; mm++) begin : g_join
     for (genvar b = 0; b < Bits; b++) begin : g_bit
       if (b / mm < Syms) begin : g_in
         assign recv_join[mm][b] = recv_syms_s3[b/mm][b%mm];
@@ -211,14 +229,14 @@ module crs_hdr_result
 
   always_comb begin
     recv_mask = '0;
-    for (int unsigned mm = MMin; mm <= HDR_M_MAX; mm++) begin
+    for (int unsigned mm = MMin; mm <= M_LIMIT; mm++) begin
       if (m == HDR_M_W'(mm)) begin
         recv_mask = recv_join[mm];
       end
     end
   end
 
-  localparam int unsigned WeightW = $clog2(HDR_M_MAX + 1);
+  localparam int unsigned WeightW = $clog2(M_LIMIT + 1);
 
   logic                         valid_s4;
   logic [Syms-1:0][WeightW-1:0] weight_s4;

@@ -8,39 +8,39 @@ module crs_hdr_search
     input logic clk,
     input logic rst_n,
 
-    input logic [   HDR_BIT_W-1:0]                   info_bits,
-    input logic [HDR_ROWS_MAX-1:0]                   parity_mask,
-    input logic [     HDR_M_W-1:0]                   m,
-    input logic [             7:0][ HDR_ENTRY_W-1:0] metric,
-    input logic [    HDR_DT_W-1:0]                   delta_t,
-    input logic [  HDR_BIAS_W-1:0]                   bias,
-    input logic [ HDR_SEQ_MAX-1:0][ HDR_LIMIT_W-1:0] limit,
-    input logic [  HDR_STEP_W-1:0]                   step_limit,
-    input logic [   HDR_SEQ_W-1:0]                   seqs,
-    input logic [HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] h_rows,
+    input logic [ HDR_BIT_W-1:0]                  info_bits,
+    input logic [      ROWS-1:0]                  parity_mask,
+    input logic [   HDR_M_W-1:0]                  m,
+    input logic [           7:0][HDR_ENTRY_W-1:0] metric,
+    input logic [  HDR_DT_W-1:0]                  delta_t,
+    input logic [HDR_BIAS_W-1:0]                  bias,
+    input logic [  CONTEXTS-1:0][HDR_LIMIT_W-1:0] limit,
+    input logic [HDR_STEP_W-1:0]                  step_limit,
+    input logic [ HDR_SEQ_W-1:0]                  seqs,
+    input logic [      ROWS-1:0][       BITS-1:0] h_rows,
 
-    input logic                                              load_valid,
-    input logic                                              load_parity,
-    input logic [HDR_SEQ_MAX-1:0][HDR_M_MAX-1:0]             load_hard,
-    input logic [HDR_SEQ_MAX-1:0][HDR_M_MAX-1:0][CONF_W-1:0] load_conf,
+    input logic                                           load_valid,
+    input logic                                           load_parity,
+    input logic [CONTEXTS-1:0][HDR_M_MAX-1:0]             load_hard,
+    input logic [CONTEXTS-1:0][HDR_M_MAX-1:0][CONF_W-1:0] load_conf,
 
     input  logic start,
     input  logic abandon,
     output logic end_q,
 
-    output logic [HDR_SEQ_MAX-1:0]                   valid_q,
-    output logic [HDR_SEQ_MAX-1:0]                   found_q,
-    output logic [HDR_SEQ_MAX-1:0][HDR_METRIC_W-1:0] best_q,
-    output logic [HDR_SEQ_MAX-1:0][HDR_BITS_MAX-1:0] best_taken_q,
-    output logic [HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] best_state_q,
-    output logic [HDR_SEQ_MAX-1:0][HDR_ROWS_MAX-1:0] parity_hard_q,
-    output logic [HDR_SEQ_MAX-1:0][ HDR_LIMIT_W-1:0] ext_q,
-    output logic [HDR_SEQ_MAX-1:0][  HDR_STEP_W-1:0] steps_q,
+    output logic [   CONTEXTS-1:0]                   valid_q,
+    output logic [   CONTEXTS-1:0]                   found_q,
+    output logic [   CONTEXTS-1:0][HDR_METRIC_W-1:0] best_q,
+    output logic [   CONTEXTS-1:0][        BITS-1:0] best_taken_q,
+    output logic [   CONTEXTS-1:0][        ROWS-1:0] best_state_q,
+    output logic [   CONTEXTS-1:0][        ROWS-1:0] parity_hard_q,
+    output logic [   CONTEXTS-1:0][ HDR_LIMIT_W-1:0] ext_q,
+    output logic [   CONTEXTS-1:0][  HDR_STEP_W-1:0] steps_q,
     output logic [HDR_GRANT_W-1:0]                   granted_q,
     output logic [ HDR_STEP_W-1:0]                   cycles_q
 );
 
-  localparam int unsigned Seqs = HDR_SEQ_MAX;
+  localparam int unsigned Seqs = CONTEXTS;
   localparam logic [HDR_GRANT_W-1:0] GlobalLimit = HDR_GRANT_W'(HDR_EXT_LIMIT);
 
   logic            searching_q;
@@ -51,23 +51,13 @@ module crs_hdr_search
   logic [Seqs-1:0] grant;
   logic            spent;
 
-  if (CONTEXTS < 1 || CONTEXTS > Seqs || ROWS > HDR_ROWS_MAX || BITS > HDR_BITS_MAX) begin : g_check
+  if (CONTEXTS < 1 || CONTEXTS > HDR_SEQ_MAX || ROWS > HDR_ROWS_MAX ||
+      BITS > HDR_BITS_MAX) begin : g_check
     $error("crs_hdr_search: unsupported parameters");
-  end
-
-  // H inside the context's size
-  logic [ROWS-1:0][BITS-1:0] ctx_h_rows;
-
-  for (genvar row = 0; row < ROWS; row++) begin : g_h_row
-    assign ctx_h_rows[row] = h_rows[row][BITS-1:0];
   end
 
   // contexts
   for (genvar seq = 0; seq < CONTEXTS; seq++) begin : g_ctx
-    logic [BITS-1:0] best_taken;
-    logic [ROWS-1:0] best_state;
-    logic [ROWS-1:0] parity_hard;
-
     // verilator lint_off PINCONNECTEMPTY
     // the request gated by run is for the context's own checks
     crs_hdr_ctx #(
@@ -77,14 +67,14 @@ module crs_hdr_search
         .clk          (clk),
         .rst_n        (rst_n),
         .info_bits    (info_bits),
-        .parity_mask  (parity_mask[ROWS-1:0]),
+        .parity_mask  (parity_mask),
         .m            (m),
         .metric       (metric),
         .delta_t      (delta_t),
         .bias         (bias),
         .limit        (limit[seq]),
         .step_limit   (step_limit),
-        .h_rows       (ctx_h_rows),
+        .h_rows       (h_rows),
         .load_valid   (load_valid),
         .load_parity  (load_parity),
         .load_hard    (load_hard[seq]),
@@ -100,36 +90,18 @@ module crs_hdr_search
         .valid_q      (valid_q[seq]),
         .found_q      (found_q[seq]),
         .best_q       (best_q[seq]),
-        .best_taken_q (best_taken),
-        .best_state_q (best_state),
-        .parity_hard_q(parity_hard),
+        .best_taken_q (best_taken_q[seq]),
+        .best_state_q (best_state_q[seq]),
+        .parity_hard_q(parity_hard_q[seq]),
         .ext_q        (ext_q[seq]),
         .steps_q      (steps_q[seq])
     );
     // verilator lint_on PINCONNECTEMPTY
-
-    assign best_taken_q[seq]  = HDR_BITS_MAX'(best_taken);
-    assign best_state_q[seq]  = HDR_ROWS_MAX'(best_state);
-    assign parity_hard_q[seq] = HDR_ROWS_MAX'(parity_hard);
-  end
-
-  // sequences without a context stay done and never request
-  for (genvar seq = CONTEXTS; seq < Seqs; seq++) begin : g_no_ctx
-    assign request[seq]       = 1'b0;
-    assign done[seq]          = 1'b1;
-    assign valid_q[seq]       = 1'b0;
-    assign found_q[seq]       = 1'b0;
-    assign best_q[seq]        = '0;
-    assign best_taken_q[seq]  = '0;
-    assign best_state_q[seq]  = '0;
-    assign parity_hard_q[seq] = '0;
-    assign ext_q[seq]         = '0;
-    assign steps_q[seq]       = '0;
   end
 
   // global extension count, granted in sequence order
   // A request is granted while fewer earlier requests than the room left under the limit
-  // came in this cycle. The room is clipped to the sequence count, so the grants need
+  // came in this cycle. The room is clipped to the context count, so the grants need
   // only a prefix count of the requests instead of a chain of 13-bit increments. The
   // requests are taken before run, which gates every context alike, and the grants,
   // the stop and the count are used only while the search runs.
