@@ -1,7 +1,8 @@
 module crs_hdr_dec_chk
   import crs_pkg::*;
 #(
-    parameter int unsigned DEADLINE = 990
+    parameter int unsigned DEADLINE = 990,
+    parameter int unsigned CONTEXTS = HDR_SEQ_MAX
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,7 @@ module crs_hdr_dec_chk
     input logic                                    search_end,
     input logic                                    abandon,
     input logic [HDR_GRANT_W-1:0]                  granted,
-    input logic [HDR_SEQ_MAX-1:0][HDR_LIMIT_W-1:0] ctx_ext,
+    input logic [   CONTEXTS-1:0][HDR_LIMIT_W-1:0] ctx_ext,
     input logic [ HDR_STEP_W-1:0]                  search_cycles,
     input logic [ HDR_STEP_W-1:0]                  step_limit,
     input logic [  HDR_SEQ_W-1:0]                  seqs,
@@ -83,11 +84,11 @@ module crs_hdr_dec_chk
   // global count against the extensions of the cycle
   // The cycle of a start and the one after it are left out, because the start
   // clears the global count and every context count.
-  logic [HDR_SEQ_MAX-1:0][HDR_LIMIT_W-1:0] ctx_ext_q;
+  logic [   CONTEXTS-1:0][HDR_LIMIT_W-1:0] ctx_ext_q;
   logic [HDR_GRANT_W-1:0]                  granted_q;
   logic                                    counted_q;
   logic [HDR_GRANT_W-1:0]                  made;
-  logic [HDR_SEQ_MAX-1:0]                  ext_step_ok;
+  logic [   CONTEXTS-1:0]                  ext_step_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,7 +104,7 @@ module crs_hdr_dec_chk
 
   always_comb begin
     made = '0;
-    for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
+    for (int unsigned seq = 0; seq < CONTEXTS; seq++) begin
       made += HDR_GRANT_W'(ctx_ext[seq] != ctx_ext_q[seq]);
       ext_step_ok[seq] = (ctx_ext[seq] == ctx_ext_q[seq]) ||
           (ctx_ext[seq] == ctx_ext_q[seq] + 1'b1);
@@ -148,7 +149,8 @@ module crs_hdr_dec_chk
 endmodule
 
 bind crs_hdr_dec crs_hdr_dec_chk #(
-    .DEADLINE(DEADLINE)
+    .DEADLINE(DEADLINE),
+    .CONTEXTS(HDR_CONTEXTS)
 ) u_crs_hdr_dec_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
