@@ -2,6 +2,7 @@
 
 import os
 import random
+from dataclasses import replace
 
 import cocotb
 import numpy as np
@@ -17,8 +18,11 @@ cs = hm.cs
 GF_M = int(os.environ["CRS_GF_M"])
 BEAT_SYMS = int(os.environ["CRS_BEAT_SYMS"])
 DEADLINE = int(os.environ.get("CRS_DEADLINE", "990"))
+CONTEXTS = int(os.environ.get("CRS_HDR_CONTEXTS", "16"))
+ROWS = int(os.environ.get("CRS_HDR_ROWS", "24"))
+ROW_BITS = int(os.environ.get("CRS_HDR_BITS", "384"))
 SYMS_W = GF_M * BEAT_SYMS
-BANK_BITS = 24 * 384
+BANK_BITS = ROWS * ROW_BITS
 FLAG_NAMES = ("received", "valid", "low_confidence", "failure")
 
 
@@ -71,7 +75,7 @@ class DecBench:
 
     def set_bank(self, bank, code, settings):
         self.descs[bank] = hm.bank_desc(code, settings, GF_M)
-        self.rows_word[bank] = hm.h_rows(code)
+        self.rows_word[bank] = hm.h_rows(code, ROW_BITS)
         self.dut.regs_hdr_hbank_desc_q.value = hm.pack(self.descs, cs.width(hm.HBANK_DESC))
         self.dut.regs_hdr_hbank_rows_q.value = hm.pack(self.rows_word, BANK_BITS)
 
@@ -258,6 +262,29 @@ async def full_limit(dut):
                       "end row", index, out["extensions"][index].sum(), out["cycles"][index],
                       cycles)
     assert worst <= DEADLINE
+
+
+@cocotb.test()
+async def reduced_banks(dut):
+    """Codes that fit banks of fewer rows and bits, one sequence a context, in every mode."""
+    if CONTEXTS == 16:
+        return
+    bench = DecBench(dut)
+    await bench.start()
+    rng = np.random.default_rng(23)
+    codes = [hm.header_code(*nk) for nk in ((15, 9), (7, 3), (7, 1), (3, 1))]
+    codes = [code for code in codes if code.bits <= ROW_BITS and code.parity_bits <= ROWS]
+    assert codes
+    for code in codes:
+        for mode in ("cyclic", "squaring", "hybrid"):
+            settings = replace(TARGET, limits=TARGET.limits[:CONTEXTS], mode=mode)
+            bank = len(mode) % 2
+            bench.set_bank(bank, code, settings)
+            _, levels = hm.noisy_levels(code, 12, 3.0, rng)
+            for index, row in enumerate(levels):
+                ok, _, _ = await decode_one(bench, code, row, settings, bank,
+                                            f"RS({code.n},{code.k}) {mode} word {index}")
+                assert ok
 
 
 @cocotb.test()

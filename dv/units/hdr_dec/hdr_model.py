@@ -27,12 +27,12 @@ def pack(values, width):
     return word
 
 
-def h_rows(code):
-    """H rows as one integer, row j at bits [j*384 +: 384], column b at bit b of its row."""
+def h_rows(code, width=384):
+    """H rows as one integer, row j at bits [j*width +: width], column b at bit b of its row."""
     rows = []
     for row in code.H:
         rows.append(pack(row, 1))
-    return pack(rows, 384)
+    return pack(rows, width)
 
 
 def noisy_levels(code, count, ebno, rng):

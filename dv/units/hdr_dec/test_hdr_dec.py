@@ -28,6 +28,7 @@ BUILDS = {
     "large": dict(GF_M=10, BEAT_SYMS=48),
     "small": dict(GF_M=8, BEAT_SYMS=16),
     "deadline": dict(GF_M=10, BEAT_SYMS=48, DEADLINE=300),
+    "layout": dict(GF_M=10, BEAT_SYMS=48, HDR_CONTEXTS=2, HDR_ROWS=18, HDR_BITS=32),
 }
 
 
@@ -40,5 +41,7 @@ def test_hdr_dec(build):
         env["CRS_HDR_WORDS"] = "40"
     if build == "deadline":
         testcase = ["deadline_abandon"]
+    if build == "layout":
+        testcase = ["reduced_banks"]
     run("crs_hdr_dec", "hdr_dec_tb", HERE, [rtl(path) for path in DEC_SOURCES],
         str(BUILD_DIR / f"dec_{build}"), parameters=params, extra_env=env, testcase=testcase)
