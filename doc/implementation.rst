@@ -540,10 +540,26 @@ are shorter than in the block.
 modules inside them at a reduced count, instead of as glue beside
 ``crs_chase_lane`` and ``crs_hdr_ctx``. ``crs_chase`` keeps one solver lane
 (``LANES`` 1, which needs ``ETA_MAX`` 1), and ``crs_hdr_dec`` keeps two Fano
-contexts over H banks of 24 rows of 64 bits. The grant across the contexts
+contexts over H banks of 18 rows of 32 bits. The grant across the contexts
 and the winner search across the lanes are therefore narrower than in the
 block. ``crs_hdr_ctx`` is also laid out on its own, at 160 bits a row, so that
 one context is laid out close to its full size.
+
+The stages of ``crs_hdr_dec`` around the contexts follow the same parameters.
+The check, ranking, permutation and result stages handle the symbols of the
+widest full-length code that fits a row of ``HDR_BITS`` bits (63 symbols of
+6 bits at 384 bits, 15 of 4 bits at 64 bits and 7 of 3 bits at 32 bits), and
+the ranking, permutation and result keep one ranked sequence for each of the
+``HDR_CONTEXTS`` contexts. The register stages and the cycle counts of every
+stage stay as in the block. The syndrome trees, the rank lanes (one for each
+squaring count) and their degree arithmetic, the symbol gathers, the winner
+tree and the mask are shorter or narrower. Banks of 18 rows of 32 bits hold
+every full-length code over GF(2^2) and GF(2^3), up to RS(7,1) with its 18
+parity bits, and the parity sum of a context over 18 rows has as many levels
+as over 24. A bank of such a decoder must ask for no more sequences than it
+has contexts, because the sequences past the last context are ranked but
+never searched. The unit bench decodes these codes at the layout parameters
+(``test_hdr_dec.py::test_hdr_dec[layout]``) against the model.
 
 Synthesis maps the lanes and the contexts once each and links them (section
 Flow settings), while a layout run maps the unit with its leaves in one
@@ -651,8 +667,8 @@ Layout settings
    * - ``crs_hdr_ctx``
      - ``BITS`` 160 (rows of 160 bits instead of 384, all 24 rows)
    * - ``crs_hdr_dec``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 24,
-       ``HDR_BITS`` 64
+     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 18,
+       ``HDR_BITS`` 32 (every code over GF(2^2) and GF(2^3), two sequences)
    * - ``crs_chase``
      - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``N_MAX`` 1023, ``ETA_MAX`` 1,
        ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1
@@ -1115,12 +1131,14 @@ least +87 ps, both from ``rst_n``.
        rows of 64 bits, 59,743 cells at the reduced gate-level parameters)
        are set but have not been run.
    * - ``crs_hdr_dec``
-     - flat with two contexts over H banks of 24 rows of 64 bits it maps to
-       186,261 cells (the flow's ``synth`` step at ``PNR_PARAMS_crs_hdr_dec``
-       on commit 2b7fc69), six times the size of a run, because the check,
-       ranking, permutation and result stages around the contexts are sized
-       by the package's 63 symbols, 16 sequences and 384 bits and no
-       parameter reduces them
+     - the layout parameters are set but have not been run. Flat with two
+       contexts over H banks of 18 rows of 32 bits the unit maps to 32,798
+       cells with a worst setup slack of +755 ps at WC, inside a context (the
+       flow's ``synth`` step and ``syn/sta.tcl`` at ``PNR_PARAMS_crs_hdr_dec``
+       on commit 638edcd). Over banks of 24 rows of 64 bits it maps to 59,367
+       cells (+574 ps), and on commit 2b7fc69, with the stages around the
+       contexts sized by the package's 63 symbols, 16 sequences and 384 bits,
+       to 186,261 cells
 
 Gate-level checks
 -----------------

@@ -123,11 +123,19 @@ PNR_PARAMS_crs_hdr_ctx = BITS 160
 # The 3,840 H inputs of a context need a longer die edge than 40 % gives.
 PNR_UTILIZATION_crs_hdr_ctx = 25
 
-# The decoder is laid out flat with two contexts over H banks of 24 rows of
-# 64 bits, which still hold the (15,9) code over GF(2^4). It maps to 186,261
-# cells even so, because its check, ranking, permutation and result stages
-# are sized by the package's 63 symbols, 16 sequences and 384 bits.
-PNR_PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48 HDR_CONTEXTS 2 HDR_ROWS 24 HDR_BITS 64
+# The decoder is laid out flat with two contexts. Its check, ranking,
+# permutation and result stages follow HDR_CONTEXTS and HDR_BITS, with the
+# symbols of the widest full-length code that fits a row and one ranked
+# sequence a context. Over H banks of 24 rows of 64 bits, which hold the
+# (15,9) code over GF(2^4), it maps to 59,367 cells (186,261 with the stages
+# sized by the package), most of it the two contexts. Banks of 18 rows of
+# 32 bits bring it to 32,798 cells and hold every code over GF(2^2) and
+# GF(2^3), each bank asking for two sequences at most. The register stages
+# and the cycle counts stay, and the syndrome trees, rank lanes, symbol
+# gathers and winner tree are shorter. The parity sum of a context keeps its
+# five levels, and the worst path lies inside a context, because the winner
+# choice is over two sequences instead of 16.
+PNR_PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48 HDR_CONTEXTS 2 HDR_ROWS 18 HDR_BITS 32
 PNR_UTILIZATION_crs_hdr_dec = 25
 
 # The Chase engine is laid out flat with one lane, which covers every pattern
