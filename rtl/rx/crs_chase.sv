@@ -1,21 +1,24 @@
 module crs_chase
   import crs_pkg::*;
 #(
-    parameter  int unsigned GF_M      = 10,
-    parameter  int unsigned BEAT_SYMS = 48,
-    parameter  int unsigned N_MAX     = 1023,
-    parameter  int unsigned ETA_MAX   = 5,
-    parameter  int unsigned GF_POLY   = 32'h409,
-    parameter  int unsigned FCR       = 1,
-    parameter  int unsigned LANES     = 8,
-    localparam int unsigned ConfW     = BEAT_SYMS * CONF_W
+    parameter  int unsigned GF_M       = 10,
+    parameter  int unsigned BEAT_SYMS  = 48,
+    parameter  int unsigned N_MAX      = 1023,
+    parameter  int unsigned ETA_MAX    = 5,
+    parameter  int unsigned GF_POLY    = 32'h409,
+    parameter  int unsigned FCR        = 1,
+    parameter  int unsigned LANES      = 8,
+    parameter  int unsigned PAR        = PAR_MAX,
+    parameter  int unsigned FIFO_DEPTH = 32,
+    parameter  int unsigned CONTEXTS   = 4,
+    localparam int unsigned ConfW      = BEAT_SYMS * CONF_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                  syn_chase_valid_q,
-    input logic          [PAR_MAX-1:0][GF_M-1:0] syn_chase_syn_q,
-    input crs_hard_ctx_t                         syn_chase_ctx_q,
+    input logic                              syn_chase_valid_q,
+    input logic          [PAR-1:0][GF_M-1:0] syn_chase_syn_q,
+    input crs_hard_ctx_t                     syn_chase_ctx_q,
 
     input logic                   lrs_chase_valid_q,
     input crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q,
@@ -44,14 +47,12 @@ module crs_chase
 );
 
   localparam int unsigned W = BEAT_SYMS;
-  localparam int unsigned Ctxs = 4;
-  localparam int unsigned CtxW = $clog2(Ctxs);
+  localparam int unsigned CtxW = $clog2(CONTEXTS);
   localparam int unsigned CntW = CtxW + 1;
   localparam int unsigned BaseW = N_W + 1;
   localparam int unsigned Words = (N_MAX + W - 1) / W;
   localparam int unsigned WordW = $clog2(Words + 1);
-  localparam int unsigned FifoDepth = 32;
-  localparam int unsigned FifoPtrW = $clog2(FifoDepth);
+  localparam int unsigned FifoPtrW = $clog2(FIFO_DEPTH);
   localparam int unsigned FifoCountW = FifoPtrW + 1;
 
   if (N_MAX + W > (1 << BaseW) || W > (1 << IDX_W) || GF_M > SYM_W_MAX ||
@@ -59,8 +60,20 @@ module crs_chase
     $error("crs_chase: unsupported parameters");
   end
 
+  // PAR / 2 must be even, because the error values take the odd part of the locator from
+  // term PAR / 2 - 1.
+  if (PAR < 4 || PAR > PAR_MAX || PAR % 4 != 0) begin : g_par_check
+    $error("crs_chase: PAR must be a multiple of 4 between 4 and PAR_MAX");
+  end
+
+  // queue pointers and context slots wrap on their own
+  if (FIFO_DEPTH < 2 || (FIFO_DEPTH & (FIFO_DEPTH - 1)) != 0 ||
+      CONTEXTS < 2 || (CONTEXTS & (CONTEXTS - 1)) != 0) begin : g_depth_check
+    $error("crs_chase: FIFO_DEPTH and CONTEXTS must be powers of two");
+  end
+
   typedef logic [GF_M-1:0] sym_t;
-  typedef sym_t [PAR_MAX-1:0] syn_t;
+  typedef sym_t [PAR-1:0] syn_t;
   typedef syn_t [ETA_MAX-1:0] contrib_t;
 
   typedef struct packed {
@@ -116,7 +129,7 @@ module crs_chase
 
   crs_ram_tp #(
       .WIDTH($bits(syn_entry_t)),
-      .DEPTH(FifoDepth)
+      .DEPTH(FIFO_DEPTH)
   ) u_syn_fifo (
       .clk    (clk),
       .wr_en  (syn_fifo_push),
@@ -129,7 +142,7 @@ module crs_chase
 
   crs_ram_tp #(
       .WIDTH($bits(lrs_entry_t)),
-      .DEPTH(FifoDepth)
+      .DEPTH(FIFO_DEPTH)
   ) u_lrs_fifo (
       .clk    (clk),
       .wr_en  (lrs_fifo_push),
@@ -162,8 +175,8 @@ module crs_chase
   assign busy = alloc_cnt_q - done_cnt_q;
   assign eligible_s1 = hard_valid_s1 && hard_fail_s1 && syn_head.ctx.prof.soft_en &&
       (syn_head.ctx.prof.eta != '0);
-  assign alloc = eligible_s1 && (busy != CntW'(Ctxs));
-  assign drop = eligible_s1 && (busy == CntW'(Ctxs));
+  assign alloc = eligible_s1 && (busy != CntW'(CONTEXTS));
+  assign drop = eligible_s1 && (busy == CntW'(CONTEXTS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,27 +214,27 @@ module crs_chase
   assign pre_slot   = pre_cnt_q[CtxW-1:0];
   assign fill_slot  = fill_cnt_q[CtxW-1:0];
 
-  crs_profile_t [Ctxs-1:0]                          ctx_prof_q;
-  logic         [Ctxs-1:0][ QIDX_W-1:0]             ctx_entry_q;
-  logic         [Ctxs-1:0][  ROW_W-1:0]             ctx_start_row_q;
-  logic         [Ctxs-1:0][ SLOT_W-1:0]             ctx_codeword_q;
-  logic         [Ctxs-1:0][ETA_MAX-1:0][   N_W-1:0] ctx_offset_q;
-  sym_t         [Ctxs-1:0][ETA_MAX-1:0]             ctx_delta_q;
-  logic         [Ctxs-1:0][ETA_MAX-1:0][CONF_W-1:0] ctx_conf_q;
-  logic         [Ctxs-1:0][ETA_MAX-1:0][ BaseW-1:0] ctx_pos;
-  logic         [Ctxs-1:0][  WordW-1:0]             ctx_words_q;
-  logic         [Ctxs-1:0][  IDX_W-1:0]             ctx_last_lane_q;
-  logic         [Ctxs-1:0]                          ctx_stored_q;
-  logic         [Ctxs-1:0]                          ctx_ok_q;
-  logic         [Ctxs-1:0][ETA_MAX-1:0]             ctx_pattern_q;
-  syn_t         [Ctxs-1:0]                          ctx_syn_q;
-  contrib_t     [Ctxs-1:0]                          ctx_contrib_q;
-  logic         [Ctxs-1:0][    T_W-1:0]             ctx_t;
-  logic         [Ctxs-1:0][  ETA_W-1:0]             ctx_eta;
-  logic         [Ctxs-1:0][  ILV_W-1:0]             ctx_ilv;
+  crs_profile_t [CONTEXTS-1:0]                          ctx_prof_q;
+  logic         [CONTEXTS-1:0][ QIDX_W-1:0]             ctx_entry_q;
+  logic         [CONTEXTS-1:0][  ROW_W-1:0]             ctx_start_row_q;
+  logic         [CONTEXTS-1:0][ SLOT_W-1:0]             ctx_codeword_q;
+  logic         [CONTEXTS-1:0][ETA_MAX-1:0][   N_W-1:0] ctx_offset_q;
+  sym_t         [CONTEXTS-1:0][ETA_MAX-1:0]             ctx_delta_q;
+  logic         [CONTEXTS-1:0][ETA_MAX-1:0][CONF_W-1:0] ctx_conf_q;
+  logic         [CONTEXTS-1:0][ETA_MAX-1:0][ BaseW-1:0] ctx_pos;
+  logic         [CONTEXTS-1:0][  WordW-1:0]             ctx_words_q;
+  logic         [CONTEXTS-1:0][  IDX_W-1:0]             ctx_last_lane_q;
+  logic         [CONTEXTS-1:0]                          ctx_stored_q;
+  logic         [CONTEXTS-1:0]                          ctx_ok_q;
+  logic         [CONTEXTS-1:0][ETA_MAX-1:0]             ctx_pattern_q;
+  syn_t         [CONTEXTS-1:0]                          ctx_syn_q;
+  contrib_t     [CONTEXTS-1:0]                          ctx_contrib_q;
+  logic         [CONTEXTS-1:0][    T_W-1:0]             ctx_t;
+  logic         [CONTEXTS-1:0][  ETA_W-1:0]             ctx_eta;
+  logic         [CONTEXTS-1:0][  ILV_W-1:0]             ctx_ilv;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < Ctxs; slot++) begin
+    for (int unsigned slot = 0; slot < CONTEXTS; slot++) begin
       ctx_t[slot]   = ctx_prof_q[slot].t;
       ctx_eta[slot] = ctx_prof_q[slot].eta;
       ctx_ilv[slot] = ctx_prof_q[slot].ilv;
@@ -273,16 +286,16 @@ module crs_chase
   end
 
   // block copies: the contexts of a block are filled together once its last hard result is in
-  logic [CntW-1:0] fill_pending;
-  logic            block_end_s1;
-  logic            fill_busy_q;
-  logic            fill_start;
-  logic            fill_done;
-  logic [Ctxs-1:0] fill_group;
-  logic [CntW-1:0] fill_group_cnt;
-  logic [Ctxs-1:0] fill_ctx_q;
-  logic [CntW-1:0] fill_count_q;
-  logic            reader_busy;
+  logic [    CntW-1:0] fill_pending;
+  logic                block_end_s1;
+  logic                fill_busy_q;
+  logic                fill_start;
+  logic                fill_done;
+  logic [CONTEXTS-1:0] fill_group;
+  logic [    CntW-1:0] fill_group_cnt;
+  logic [CONTEXTS-1:0] fill_ctx_q;
+  logic [    CntW-1:0] fill_count_q;
+  logic                reader_busy;
 
   assign block_end_s1 = hard_valid_s1 &&
       (syn_head.ctx.slot == ~(SLOT_W'('1) << syn_head.ctx.prof.ilv));
@@ -294,7 +307,7 @@ module crs_chase
     run = 1'b1;
     fill_group = '0;
     fill_group_cnt = '0;
-    for (int unsigned index = 0; index < Ctxs; index++) begin
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
       logic [CtxW-1:0] slot;
       slot = fill_slot + CtxW'(index);
       run = run && (CntW'(index) < fill_pending) &&
@@ -326,7 +339,7 @@ module crs_chase
         fill_busy_q <= 1'b0;
         fill_cnt_q  <= fill_cnt_q + fill_count_q;
       end
-      for (int unsigned slot = 0; slot < Ctxs; slot++) begin
+      for (int unsigned slot = 0; slot < CONTEXTS; slot++) begin
         if (alloc && (alloc_slot == CtxW'(slot))) begin
           ctx_stored_q[slot] <= 1'b0;
         end else if (fill_done && fill_ctx_q[slot]) begin
@@ -383,7 +396,7 @@ module crs_chase
   crs_chase_store #(
       .BEAT_SYMS(W),
       .N_MAX    (N_MAX),
-      .CTXS     (Ctxs)
+      .CTXS     (CONTEXTS)
   ) u_store (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -411,13 +424,13 @@ module crs_chase
   );
 
   // flip contributions, started as soon as a context is allocated
-  logic                       pre_busy_q;
-  logic                       pre_start;
-  logic                       pre_col_valid;
-  logic [$clog2(PAR_MAX)-1:0] pre_col;
-  sym_t                       pre_syn;
-  sym_t [        ETA_MAX-1:0] pre_contrib;
-  logic                       pre_done;
+  logic                   pre_busy_q;
+  logic                   pre_start;
+  logic                   pre_col_valid;
+  logic [$clog2(PAR)-1:0] pre_col;
+  sym_t                   pre_syn;
+  sym_t [    ETA_MAX-1:0] pre_contrib;
+  logic                   pre_done;
 
   assign pre_start = !pre_busy_q && (pre_cnt_q != alloc_cnt_q);
 
@@ -437,7 +450,8 @@ module crs_chase
       .GF_M   (GF_M),
       .GF_POLY(GF_POLY),
       .FCR    (FCR),
-      .ETA_MAX(ETA_MAX)
+      .ETA_MAX(ETA_MAX),
+      .PAR    (PAR)
   ) u_pre (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -478,8 +492,9 @@ module crs_chase
       .GF_POLY  (GF_POLY),
       .BEAT_SYMS(W),
       .ETA_MAX  (ETA_MAX),
-      .CTXS     (Ctxs),
-      .LANES    (LANES)
+      .CTXS     (CONTEXTS),
+      .LANES    (LANES),
+      .PAR      (PAR)
   ) u_lanes (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -532,7 +547,8 @@ module crs_chase
       .ETA_MAX  (ETA_MAX),
       .FCR      (FCR),
       .ROWS_W   (WordW),
-      .CTXS     (Ctxs)
+      .CTXS     (CONTEXTS),
+      .PAR      (PAR)
   ) u_win (
       .clk              (clk),
       .rst_n            (rst_n),

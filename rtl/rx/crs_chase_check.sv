@@ -6,6 +6,8 @@ module crs_chase_check
     parameter  int unsigned GF_POLY = 32'h409,
     parameter  int unsigned FCR     = 1,
     parameter  int unsigned CTXS    = 4,
+    parameter  int unsigned PAR     = PAR_MAX,
+    parameter  int unsigned ETA_MAX = ETA_MAX_ALL,
     localparam int unsigned CtxW    = $clog2(CTXS),
     localparam int unsigned BaseW   = N_W + 1
 ) (
@@ -13,8 +15,8 @@ module crs_chase_check
     input logic rst_n,
 
     // scaled syndromes and strengths of every context
-    input logic [CTXS-1:0][PAR_MAX-1:0][GF_M-1:0] in_ctx_syn,
-    input logic [CTXS-1:0][    T_W-1:0]           in_ctx_t,
+    input logic [CTXS-1:0][PAR-1:0][GF_M-1:0] in_ctx_syn,
+    input logic [CTXS-1:0][T_W-1:0]           in_ctx_t,
 
     // changed positions of a codeword, closed by a marker
     input logic             in_valid,
@@ -38,6 +40,7 @@ module crs_chase_check
 );
 
   localparam int unsigned Results = 2;
+  localparam int unsigned CorrLimit = PAR / 2 + ETA_MAX;
 
   typedef logic [GF_M-1:0] sym_t;
 
@@ -57,10 +60,10 @@ module crs_chase_check
   // corrections in position order
   logic      [CORR_CNT_W-1:0] count_q;
   logic                       fail_q;
-  crs_corr_t [  CORR_MAX-1:0] corr_q;
+  crs_corr_t [ CorrLimit-1:0] corr_q;
   logic                       full;
 
-  assign full = (count_q == CORR_CNT_W'(CORR_MAX));
+  assign full = (count_q == CORR_CNT_W'(CorrLimit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,7 +83,7 @@ module crs_chase_check
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < CORR_MAX; slot++) begin
+    for (int unsigned slot = 0; slot < CorrLimit; slot++) begin
       if (keep && (count_q == CORR_CNT_W'(slot))) begin
         corr_q[slot] <= '{offset: N_W'(in_pos), value: SYM_W_MAX'(net)};
       end
@@ -93,7 +96,7 @@ module crs_chase_check
   logic      [Results-1:0]                 result_fail_q;
   logic      [Results-1:0][      CtxW-1:0] result_slot_q;
   logic      [Results-1:0][CORR_CNT_W-1:0] result_ncorr_q;
-  crs_corr_t [Results-1:0][  CORR_MAX-1:0] result_corr_q;
+  crs_corr_t [Results-1:0][ CorrLimit-1:0] result_corr_q;
   logic                                    push_ptr_q;
   logic                                    decide_ptr_q;
   logic                                    pop_ptr_q;
@@ -138,7 +141,11 @@ module crs_chase_check
   assign out_ok    = result_ok_q[pop_ptr_q];
   assign out_slot  = result_slot_q[pop_ptr_q];
   assign out_ncorr = result_ncorr_q[pop_ptr_q];
-  assign out_corr  = result_corr_q[pop_ptr_q];
+
+  always_comb begin
+    out_corr = '0;
+    out_corr[CorrLimit-1:0] = result_corr_q[pop_ptr_q];
+  end
 
   // z^-1 and z^-FCR of the position
   logic [1:0]           valid_q;
@@ -200,17 +207,20 @@ module crs_chase_check
   // verilator lint_on PINCONNECTEMPTY
 
   // link i adds net z^-(FCR + i) to sum i; a marker compares each sum and clears it
-  logic [PAR_MAX-1:0]           link_valid_q;
+  // Links from PAR on carry only the marker and the verdict, so that the check keeps its
+  // latency with fewer parity symbols.
+  logic [    PAR-1:0]           link_valid_q;
   logic [PAR_MAX-1:0]           link_marker_q;
-  logic [PAR_MAX-1:0][CtxW-1:0] link_slot_q;
+  logic [    PAR-1:0][CtxW-1:0] link_slot_q;
   logic [PAR_MAX-1:0]           link_ok_q;
-  sym_t [PAR_MAX-1:0]           link_term_q;
-  sym_t [PAR_MAX-1:0]           link_step_q;
-  sym_t [PAR_MAX-1:0]           sum_q;
+  sym_t [    PAR-1:0]           link_term_q;
+  sym_t [    PAR-1:0]           link_step_q;
+  sym_t [    PAR-1:0]           sum_q;
   logic [PAR_MAX-1:0]           match;
 
   always_comb begin
-    for (int unsigned index = 0; index < PAR_MAX; index++) begin
+    match = '1;
+    for (int unsigned index = 0; index < PAR; index++) begin
       match[index] = (sum_q[index] == in_ctx_syn[link_slot_q[index]][index]) ||
           (index >= 2 * int'(in_ctx_t[link_slot_q[index]]));
     end
@@ -223,9 +233,9 @@ module crs_chase_check
       link_slot_q   <= '0;
       link_ok_q     <= '0;
     end else begin
-      link_valid_q  <= {link_valid_q[PAR_MAX-2:0], valid_q[1]};
+      link_valid_q  <= {link_valid_q[PAR-2:0], valid_q[1]};
       link_marker_q <= {link_marker_q[PAR_MAX-2:0], marker_q[1]};
-      link_slot_q   <= {link_slot_q[PAR_MAX-2:0], slot_q[1]};
+      link_slot_q   <= {link_slot_q[PAR-2:0], slot_q[1]};
       link_ok_q     <= {link_ok_q[PAR_MAX-2:0] & match[PAR_MAX-2:0], 1'b1};
     end
   end
@@ -235,7 +245,7 @@ module crs_chase_check
       link_term_q[0] <= mul(net_q[1], first);
       link_step_q[0] <= step;
     end
-    for (int unsigned index = 1; index < PAR_MAX; index++) begin
+    for (int unsigned index = 1; index < PAR; index++) begin
       if (link_valid_q[index-1]) begin
         link_term_q[index] <= mul(link_term_q[index-1], link_step_q[index-1]);
         link_step_q[index] <= link_step_q[index-1];
@@ -247,7 +257,7 @@ module crs_chase_check
     if (!rst_n) begin
       sum_q <= '0;
     end else begin
-      for (int unsigned index = 0; index < PAR_MAX; index++) begin
+      for (int unsigned index = 0; index < PAR; index++) begin
         if (link_marker_q[index]) begin
           sum_q[index] <= '0;
         end else if (link_valid_q[index]) begin

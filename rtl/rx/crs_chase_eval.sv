@@ -4,15 +4,16 @@ module crs_chase_eval
 #(
     parameter int unsigned GF_M      = 10,
     parameter int unsigned GF_POLY   = 32'h409,
-    parameter int unsigned BEAT_SYMS = 48
+    parameter int unsigned BEAT_SYMS = 48,
+    parameter int unsigned T_LIMIT   = T_MAX
 ) (
-    input  logic [      T_MAX:0][GF_M-1:0] in_coef,
+    input  logic [    T_LIMIT:0][GF_M-1:0] in_coef,
     output logic [BEAT_SYMS-1:0]           out_root
 );
 
   typedef logic [GF_M-1:0] sym_t;
   typedef sym_t [GF_M-1:0] cols_t;
-  typedef cols_t [T_MAX:1] lane_cols_t;
+  typedef cols_t [T_LIMIT:1] lane_cols_t;
 
   // columns of x -> x * alpha^exponent
   function automatic cols_t lane_alpha_cols(input longint exponent);
@@ -37,7 +38,7 @@ module crs_chase_eval
 
   function automatic lane_cols_t build_cols(input int unsigned lane);
     lane_cols_t cols;
-    for (int unsigned term = 1; term <= T_MAX; term++) begin
+    for (int unsigned term = 1; term <= T_LIMIT; term++) begin
       cols[term] = lane_alpha_cols(longint'(term) * longint'(lane));
     end
     return cols;
@@ -51,7 +52,7 @@ module crs_chase_eval
 
     always_comb begin
       value = in_coef[0];
-      for (int unsigned term = 1; term <= T_MAX; term++) begin
+      for (int unsigned term = 1; term <= T_LIMIT; term++) begin
         value = value ^ lane_mul_cols(in_coef[term], LaneCols[term]);
       end
     end

@@ -6,14 +6,15 @@ module crs_chase_forney
     parameter  int unsigned GF_POLY     = 32'h409,
     parameter  int unsigned FCR         = 1,
     parameter  int unsigned TOKEN_TAG_W = 3,
+    parameter  int unsigned T_LIMIT     = T_MAX,
     localparam int unsigned BaseW       = N_W + 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // locator and evaluator of the winning pattern, held for the whole codeword
-    input logic [  T_MAX:0][GF_M-1:0] in_lambda,
-    input logic [T_MAX-1:0][GF_M-1:0] in_omega,
+    input logic [  T_LIMIT:0][GF_M-1:0] in_lambda,
+    input logic [T_LIMIT-1:0][GF_M-1:0] in_omega,
 
     input logic                   in_valid,
     input logic                   in_marker,
@@ -33,8 +34,8 @@ module crs_chase_forney
     output logic [       GF_M-1:0] out_value_q
 );
 
-  localparam int unsigned OmegaSteps = T_MAX - 1;
-  localparam int unsigned LambdaSteps = T_MAX / 2 - 1;
+  localparam int unsigned OmegaSteps = T_LIMIT - 1;
+  localparam int unsigned LambdaSteps = T_LIMIT / 2 - 1;
   localparam int unsigned InvLatency = GF_M - 1;
 
   typedef logic [GF_M-1:0] sym_t;
@@ -149,8 +150,8 @@ module crs_chase_forney
       step_point_q[0]  <= point;
       step_square_q[0] <= mul_cols(point, SquareCols);
       step_scale_q[0]  <= scale;
-      step_omega_q[0]  <= in_omega[T_MAX-1];
-      step_lambda_q[0] <= in_lambda[T_MAX-1];
+      step_omega_q[0]  <= in_omega[T_LIMIT-1];
+      step_lambda_q[0] <= in_lambda[T_LIMIT-1];
     end
     for (int unsigned step = 1; step <= OmegaSteps; step++) begin
       if (step_token_q[step-1].valid) begin
@@ -159,10 +160,10 @@ module crs_chase_forney
         step_scale_q[step] <= step_scale_q[step-1];
         step_omega_q[step] <= mul(
             step_omega_q[step-1], step_point_q[step-1]
-        ) ^ in_omega[T_MAX-1-step];
+        ) ^ in_omega[T_LIMIT-1-step];
         if (step <= LambdaSteps) begin
           step_lambda_q[step] <= mul(step_lambda_q[step-1], step_square_q[step-1]) ^
-              in_lambda[T_MAX-1-2*step];
+              in_lambda[T_LIMIT-1-2*step];
         end else if (step == LambdaSteps + 1) begin
           step_lambda_q[step] <= mul(step_lambda_q[step-1], step_point_q[step-1]);
         end else begin

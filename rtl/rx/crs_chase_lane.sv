@@ -7,13 +7,14 @@ module crs_chase_lane
     parameter  int unsigned BEAT_SYMS = 48,
     parameter  int unsigned ETA_MAX   = 5,
     parameter  int unsigned SCORE_W   = 8,
+    parameter  int unsigned T_LIMIT   = T_MAX,
     localparam int unsigned FlipW     = CONF_W + $clog2(ETA_MAX + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                         in_load,
-    input logic [    T_MAX:0][GF_M-1:0] in_lambda,
+    input logic [  T_LIMIT:0][GF_M-1:0] in_lambda,
     input logic [    T_W-1:0]           in_len,
     input logic [    T_W-1:0]           in_t,
     input logic                         in_active,
@@ -43,7 +44,7 @@ module crs_chase_lane
   localparam int unsigned SumW = SCORE_W - 1;
 
   typedef logic [GF_M-1:0] sym_t;
-  typedef sym_t [T_MAX:0] poly_t;
+  typedef sym_t [T_LIMIT:0] poly_t;
   typedef sym_t [GF_M-1:0] cols_t;
 
   typedef struct packed {
@@ -75,16 +76,16 @@ module crs_chase_lane
     return acc;
   endfunction
 
-  function automatic cols_t [T_MAX:0] build_step();
-    cols_t [T_MAX:0] cols;
-    for (int unsigned term = 0; term <= T_MAX; term++) begin
+  function automatic cols_t [T_LIMIT:0] build_step();
+    cols_t [T_LIMIT:0] cols;
+    for (int unsigned term = 0; term <= T_LIMIT; term++) begin
       cols[term] = alpha_cols(longint'(term) * longint'(W));
     end
     return cols;
   endfunction
 
   // one row further on, term k advances by alpha^(k W)
-  localparam cols_t [T_MAX:0] RowStep = build_step();
+  localparam cols_t [T_LIMIT:0] RowStep = build_step();
 
   // locator and pass attributes
   poly_t locator_q;
@@ -102,7 +103,7 @@ module crs_chase_lane
         active: in_active,
         flip_score: in_flip_score
     };
-    for (int unsigned term = 0; term <= T_MAX; term++) begin
+    for (int unsigned term = 0; term <= T_LIMIT; term++) begin
       if (in_lambda[term] != '0) begin
         load_attr.deg  = T_W'(term);
         load_attr.zero = 1'b0;
@@ -114,7 +115,7 @@ module crs_chase_lane
     if (in_load) begin
       locator_q <= in_lambda;
     end else if (in_row_valid) begin
-      for (int unsigned term = 0; term <= T_MAX; term++) begin
+      for (int unsigned term = 0; term <= T_LIMIT; term++) begin
         locator_q[term] <= mul_cols(locator_q[term], RowStep[term]);
       end
     end
@@ -143,7 +144,8 @@ module crs_chase_lane
   crs_chase_eval #(
       .GF_M     (GF_M),
       .GF_POLY  (GF_POLY),
-      .BEAT_SYMS(W)
+      .BEAT_SYMS(W),
+      .T_LIMIT  (T_LIMIT)
   ) u_eval (
       .in_coef (locator_q),
       .out_root(root)

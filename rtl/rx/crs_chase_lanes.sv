@@ -8,6 +8,7 @@ module crs_chase_lanes
     parameter  int unsigned CTXS      = 4,
     parameter  int unsigned SCORE_W   = 8,
     parameter  int unsigned LANES     = 8,
+    parameter  int unsigned PAR       = PAR_MAX,
     localparam int unsigned CtxW      = $clog2(CTXS),
     localparam int unsigned CntW      = CtxW + 1,
     localparam int unsigned BaseW     = N_W + 1
@@ -18,8 +19,8 @@ module crs_chase_lanes
     // contexts ready for the lanes, and the one whose groups are being issued
     input logic [CntW-1:0] in_pre_cnt,
     output logic [CtxW-1:0] out_issue_slot,
-    input logic [PAR_MAX-1:0][GF_M-1:0] in_issue_syn,
-    input logic [ETA_MAX-1:0][PAR_MAX-1:0][GF_M-1:0] in_issue_contrib,
+    input logic [PAR-1:0][GF_M-1:0] in_issue_syn,
+    input logic [ETA_MAX-1:0][PAR-1:0][GF_M-1:0] in_issue_contrib,
 
     // per-context profile and least-reliable symbols
     input logic [CTXS-1:0][    T_W-1:0]             in_ctx_t,
@@ -55,12 +56,13 @@ module crs_chase_lanes
   localparam int unsigned PatW = ETA_MAX;
   localparam int unsigned FullPatW = GroupW + LaneBits + 1;
   localparam int unsigned FlipW = CONF_W + $clog2(ETA_MAX + 1);
-  localparam int unsigned BmGap = T_MAX;
+  localparam int unsigned TLimit = PAR / 2;
+  localparam int unsigned BmGap = TLimit;
   localparam int unsigned GapW = $clog2(BmGap + 1);
 
   typedef logic [GF_M-1:0] sym_t;
-  typedef sym_t [PAR_MAX-1:0] syn_t;
-  typedef sym_t [T_MAX:0] poly_t;
+  typedef sym_t [PAR-1:0] syn_t;
+  typedef sym_t [TLimit:0] poly_t;
 
   typedef struct packed {
     logic [CtxW-1:0]   slot;
@@ -193,7 +195,7 @@ module crs_chase_lanes
       test_syn = in_issue_syn;
       for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
         if (pattern[lrs]) begin
-          for (int unsigned index = 0; index < PAR_MAX; index++) begin
+          for (int unsigned index = 0; index < PAR; index++) begin
             test_syn[index] = test_syn[index] ^ in_issue_contrib[lrs][index];
           end
         end
@@ -201,17 +203,20 @@ module crs_chase_lanes
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    // the lanes need neither the evaluator nor a context
+    // the lanes need neither the evaluator nor a context, and terms past PAR / 2 are zero
+    logic [T_MAX:0][GF_M-1:0] bm_lambda_all;
     logic [T_MAX-1:0][GF_M-1:0] bm_omega;
     logic bm_ctx;
     // verilator lint_on UNUSEDSIGNAL
 
+    assign bm_lambda[lane] = bm_lambda_all[TLimit:0];
+
     crs_bm #(
         .GF_M          (GF_M),
         .GF_POLY       (GF_POLY),
-        .PAR           (PAR_MAX),
+        .PAR           (PAR),
         .STAGES        (2),
-        .ITER_PER_STAGE(T_MAX),
+        .ITER_PER_STAGE(TLimit),
         .CTX_W         (1)
     ) u_bm (
         .clk         (clk),
@@ -221,7 +226,7 @@ module crs_chase_lanes
         .in_t        (in_ctx_t[out_issue_slot]),
         .in_ctx      (1'b0),
         .out_valid_q (bm_valid[lane]),
-        .out_lambda_q(bm_lambda[lane]),
+        .out_lambda_q(bm_lambda_all),
         .out_omega_q (bm_omega),
         .out_len_q   (bm_len[lane]),
         .out_ctx_q   (bm_ctx)
@@ -318,7 +323,8 @@ module crs_chase_lanes
         .GF_POLY  (GF_POLY),
         .BEAT_SYMS(W),
         .ETA_MAX  (ETA_MAX),
-        .SCORE_W  (SCORE_W)
+        .SCORE_W  (SCORE_W),
+        .T_LIMIT  (TLimit)
     ) u_lane (
         .clk          (clk),
         .rst_n        (rst_n),

@@ -6,7 +6,8 @@ module crs_chase_pre
     parameter  int unsigned GF_POLY = 32'h409,
     parameter  int unsigned FCR     = 1,
     parameter  int unsigned ETA_MAX = 5,
-    localparam int unsigned ColW    = $clog2(PAR_MAX)
+    parameter  int unsigned PAR     = PAR_MAX,
+    localparam int unsigned ColW    = $clog2(PAR)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +16,7 @@ module crs_chase_pre
     input logic [    N_W-1:0]           in_n,
     input logic [ETA_MAX-1:0][ N_W-1:0] in_offset,
     input logic [ETA_MAX-1:0][GF_M-1:0] in_delta,
-    input logic [PAR_MAX-1:0][GF_M-1:0] in_syn,
+    input logic [    PAR-1:0][GF_M-1:0] in_syn,
 
     output logic                         out_col_valid_q,
     output logic [   ColW-1:0]           out_col_q,
@@ -92,7 +93,7 @@ module crs_chase_pre
   logic               last_col;
 
   assign load = step_valid[0];
-  assign last_col = run_q && (col_q == ColW'(PAR_MAX - 1));
+  assign last_col = run_q && (col_q == ColW'(PAR - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,6 +9,7 @@ module crs_chase_win
     parameter  int unsigned FCR       = 1,
     parameter  int unsigned ROWS_W    = 5,
     parameter  int unsigned CTXS      = 4,
+    parameter  int unsigned PAR       = PAR_MAX,
     localparam int unsigned CtxW      = $clog2(CTXS),
     localparam int unsigned CntW      = CtxW + 1,
     localparam int unsigned BaseW     = N_W + 1
@@ -17,23 +18,23 @@ module crs_chase_win
     input logic rst_n,
 
     // contexts whose search has finished, and the one being solved and walked
-    input  logic [   CntW-1:0]                        in_lane_cnt,
-    output logic [   CtxW-1:0]                        out_front_slot,
-    input  logic                                      in_ok,
-    input  logic [ETA_MAX-1:0]                        in_pattern,
-    input  logic [PAR_MAX-1:0][   GF_M-1:0]           in_syn,
-    input  logic [ETA_MAX-1:0][PAR_MAX-1:0][GF_M-1:0] in_contrib,
-    input  logic [    T_W-1:0]                        in_t,
-    input  logic [  IDX_W-1:0]                        in_last_lane,
-    input  logic [ ROWS_W-1:0]                        in_rows,
-    input  logic [ETA_MAX-1:0][  BaseW-1:0]           in_pos,
-    input  logic [ETA_MAX-1:0][   GF_M-1:0]           in_delta,
+    input  logic [   CntW-1:0]                      in_lane_cnt,
+    output logic [   CtxW-1:0]                      out_front_slot,
+    input  logic                                    in_ok,
+    input  logic [ETA_MAX-1:0]                      in_pattern,
+    input  logic [    PAR-1:0][ GF_M-1:0]           in_syn,
+    input  logic [ETA_MAX-1:0][  PAR-1:0][GF_M-1:0] in_contrib,
+    input  logic [    T_W-1:0]                      in_t,
+    input  logic [  IDX_W-1:0]                      in_last_lane,
+    input  logic [ ROWS_W-1:0]                      in_rows,
+    input  logic [ETA_MAX-1:0][BaseW-1:0]           in_pos,
+    input  logic [ETA_MAX-1:0][ GF_M-1:0]           in_delta,
 
     // every context, for the check and the merge
-    input logic         [CTXS-1:0][PAR_MAX-1:0][GF_M-1:0] in_ctx_syn,
-    input logic         [CTXS-1:0][    T_W-1:0]           in_ctx_t,
-    input crs_profile_t [CTXS-1:0]                        in_ctx_prof,
-    input logic         [CTXS-1:0][ QIDX_W-1:0]           in_ctx_entry,
+    input logic         [CTXS-1:0][   PAR-1:0][GF_M-1:0] in_ctx_syn,
+    input logic         [CTXS-1:0][   T_W-1:0]           in_ctx_t,
+    input crs_profile_t [CTXS-1:0]                       in_ctx_prof,
+    input logic         [CTXS-1:0][QIDX_W-1:0]           in_ctx_entry,
 
     output logic       out_merge_valid_q,
     output crs_merge_t out_merge_q,
@@ -43,9 +44,10 @@ module crs_chase_win
 );
 
   localparam int unsigned W = BEAT_SYMS;
+  localparam int unsigned TLimit = PAR / 2;
 
   typedef logic [GF_M-1:0] sym_t;
-  typedef sym_t [T_MAX:0] poly_t;
+  typedef sym_t [TLimit:0] poly_t;
   typedef sym_t [GF_M-1:0] cols_t;
 
   typedef enum logic [1:0] {
@@ -74,15 +76,15 @@ module crs_chase_win
     return acc;
   endfunction
 
-  function automatic cols_t [T_MAX:0] build_step();
-    cols_t [T_MAX:0] cols;
-    for (int unsigned term = 0; term <= T_MAX; term++) begin
+  function automatic cols_t [TLimit:0] build_step();
+    cols_t [TLimit:0] cols;
+    for (int unsigned term = 0; term <= TLimit; term++) begin
       cols[term] = alpha_cols(longint'(term) * longint'(W));
     end
     return cols;
   endfunction
 
-  localparam cols_t [T_MAX:0] RowStep = build_step();
+  localparam cols_t [TLimit:0] RowStep = build_step();
 
   state_e            state_q;
   logic   [CntW-1:0] front_cnt_q;
@@ -103,33 +105,34 @@ module crs_chase_win
   assign skip = start && !in_ok;
 
   // test syndromes of the winning pattern, solved once more
-  logic [PAR_MAX-1:0][GF_M-1:0] test_syn;
+  logic [PAR-1:0][GF_M-1:0] test_syn;
 
   always_comb begin
     test_syn = in_syn;
     for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
       if (in_pattern[lrs]) begin
-        for (int unsigned index = 0; index < PAR_MAX; index++) begin
+        for (int unsigned index = 0; index < PAR; index++) begin
           test_syn[index] = test_syn[index] ^ in_contrib[lrs][index];
         end
       end
     end
   end
 
-  poly_t                       bm_lambda;
-  logic  [T_MAX-1:0][GF_M-1:0] bm_omega;
   // verilator lint_off UNUSEDSIGNAL
-  // the lanes already checked the register length, and no context is carried
-  logic  [  T_W-1:0]           bm_len;
-  logic                        bm_ctx;
+  // the lanes already checked the register length, no context is carried, and terms past
+  // PAR / 2 are zero
+  logic [  T_MAX:0][GF_M-1:0] bm_lambda;
+  logic [T_MAX-1:0][GF_M-1:0] bm_omega;
+  logic [  T_W-1:0]           bm_len;
+  logic                       bm_ctx;
   // verilator lint_on UNUSEDSIGNAL
 
   crs_bm #(
       .GF_M          (GF_M),
       .GF_POLY       (GF_POLY),
-      .PAR           (PAR_MAX),
+      .PAR           (PAR),
       .STAGES        (1),
-      .ITER_PER_STAGE(PAR_MAX),
+      .ITER_PER_STAGE(PAR),
       .CTX_W         (1)
   ) u_bm (
       .clk         (clk),
@@ -178,14 +181,14 @@ module crs_chase_win
   end
 
   // locator and evaluator of the winner
-  poly_t                       lambda_q;
-  logic  [T_MAX-1:0][GF_M-1:0] omega_q;
-  poly_t                       walk_lambda_q;
+  poly_t                        lambda_q;
+  logic  [TLimit-1:0][GF_M-1:0] omega_q;
+  poly_t                        walk_lambda_q;
 
   always_ff @(posedge clk) begin
     if (solved) begin
-      lambda_q <= bm_lambda;
-      omega_q  <= bm_omega;
+      lambda_q <= bm_lambda[TLimit:0];
+      omega_q  <= bm_omega[TLimit-1:0];
     end
   end
 
@@ -204,7 +207,8 @@ module crs_chase_win
   crs_chase_eval #(
       .GF_M     (GF_M),
       .GF_POLY  (GF_POLY),
-      .BEAT_SYMS(W)
+      .BEAT_SYMS(W),
+      .T_LIMIT  (TLimit)
   ) u_eval (
       .in_coef (walk_lambda_q),
       .out_root(row_root)
@@ -240,9 +244,9 @@ module crs_chase_win
 
   always_ff @(posedge clk) begin
     if (solved) begin
-      walk_lambda_q <= bm_lambda;
+      walk_lambda_q <= bm_lambda[TLimit:0];
     end else if (load_row) begin
-      for (int unsigned term = 0; term <= T_MAX; term++) begin
+      for (int unsigned term = 0; term <= TLimit; term++) begin
         walk_lambda_q[term] <= mul_cols(walk_lambda_q[term], RowStep[term]);
       end
     end
@@ -361,7 +365,8 @@ module crs_chase_win
       .GF_M       (GF_M),
       .GF_POLY    (GF_POLY),
       .FCR        (FCR),
-      .TOKEN_TAG_W($bits(tag_t))
+      .TOKEN_TAG_W($bits(tag_t)),
+      .T_LIMIT    (TLimit)
   ) u_forney (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -405,7 +410,9 @@ module crs_chase_win
       .GF_M   (GF_M),
       .GF_POLY(GF_POLY),
       .FCR    (FCR),
-      .CTXS   (CTXS)
+      .CTXS   (CTXS),
+      .PAR    (PAR),
+      .ETA_MAX(ETA_MAX)
   ) u_check (
       .clk        (clk),
       .rst_n      (rst_n),
