@@ -1,9 +1,14 @@
 module crs_chase_chk
   import crs_pkg::*;
 #(
-    parameter  int unsigned ETA_MAX = 5,
+    parameter  int unsigned ETA_MAX    = 5,
+    parameter  int unsigned FIFO_DEPTH = 32,
+    parameter  int unsigned CONTEXTS   = 4,
     // candidate of crs_chase_lanes: ok, an 8-bit score, the pattern
-    localparam int unsigned CandW   = 1 + 8 + ETA_MAX
+    localparam int unsigned CandW      = 1 + 8 + ETA_MAX,
+    localparam int unsigned FifoCountW = $clog2(FIFO_DEPTH) + 1,
+    localparam int unsigned CtxW       = $clog2(CONTEXTS),
+    localparam int unsigned CntW       = CtxW + 1
 ) (
     input logic clk,
     // disable iff samples the asynchronous reset by design
@@ -27,44 +32,44 @@ module crs_chase_chk
     input logic              delay_chase_rd_valid_q,
 
     // waiting syndromes and lists
-    input logic              syn_fifo_push,
-    input logic              lrs_fifo_push,
-    input logic              fifo_pop,
-    input logic [       5:0] syn_count_q,
-    input logic [       5:0] lrs_count_q,
-    input logic              hard_valid_s1,
-    input logic [QIDX_W-1:0] hard_entry_s1,
-    input logic [SLOT_W-1:0] hard_slot_s1,
-    input logic [ ILV_W-1:0] hard_ilv_s1,
-    input logic [QIDX_W-1:0] syn_head_entry,
-    input logic [QIDX_W-1:0] lrs_head_entry,
+    input logic                  syn_fifo_push,
+    input logic                  lrs_fifo_push,
+    input logic                  fifo_pop,
+    input logic [FifoCountW-1:0] syn_count_q,
+    input logic [FifoCountW-1:0] lrs_count_q,
+    input logic                  hard_valid_s1,
+    input logic [    QIDX_W-1:0] hard_entry_s1,
+    input logic [    SLOT_W-1:0] hard_slot_s1,
+    input logic [     ILV_W-1:0] hard_ilv_s1,
+    input logic [    QIDX_W-1:0] syn_head_entry,
+    input logic [    QIDX_W-1:0] lrs_head_entry,
 
     // contexts
-    input logic       alloc,
-    input logic       drop,
-    input logic [2:0] alloc_cnt_q,
-    input logic [2:0] pre_cnt_q,
-    input logic [2:0] lane_cnt_q,
-    input logic [2:0] done_cnt_q,
-    input logic       win_done,
-    input logic [2:0] closed_cnt_q,
-    input logic [2:0] fill_cnt_q,
+    input logic            alloc,
+    input logic            drop,
+    input logic [CntW-1:0] alloc_cnt_q,
+    input logic [CntW-1:0] pre_cnt_q,
+    input logic [CntW-1:0] lane_cnt_q,
+    input logic [CntW-1:0] done_cnt_q,
+    input logic            win_done,
+    input logic [CntW-1:0] closed_cnt_q,
+    input logic [CntW-1:0] fill_cnt_q,
 
     // row reader, confidence store and lanes
-    input logic       reader_busy,
-    input logic       reader_start,
-    input logic       row_start,
-    input logic       row_start_sop,
-    input logic       pass_grant,
-    input logic [3:0] pass_stored,
-    input logic [1:0] pass_slot,
-    input logic       fill_busy,
-    input logic [3:0] fill_ctx,
-    input logic [7:0] bm_valid,
-    input logic [7:0] lane_valid,
-    input logic [1:0] reserved_q,
-    input logic [1:0] filled_q,
-    input logic       bm_done,
+    input logic                reader_busy,
+    input logic                reader_start,
+    input logic                row_start,
+    input logic                row_start_sop,
+    input logic                pass_grant,
+    input logic [CONTEXTS-1:0] pass_stored,
+    input logic [    CtxW-1:0] pass_slot,
+    input logic                fill_busy,
+    input logic [CONTEXTS-1:0] fill_ctx,
+    input logic [         7:0] bm_valid,
+    input logic [         7:0] lane_valid,
+    input logic [         1:0] reserved_q,
+    input logic [         1:0] filled_q,
+    input logic                bm_done,
 
     // winner stage
     input logic [1:0] result_count_q,
@@ -96,18 +101,15 @@ module crs_chase_chk
     if (!rst_n && ($realtime > 0)) reset_seen <= 1'b1;
   end
 
-  localparam int unsigned Ctxs = 4;
-  localparam int unsigned FifoDepth = 32;
-
   // waiting results
   syn_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      syn_fifo_push && !fifo_pop |-> int'(syn_count_q) < FifoDepth)
+      syn_fifo_push && !fifo_pop |-> int'(syn_count_q) < FIFO_DEPTH)
   else $error("syndrome queue overflow");
 
   lrs_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      lrs_fifo_push && !fifo_pop |-> int'(lrs_count_q) < FifoDepth)
+      lrs_fifo_push && !fifo_pop |-> int'(lrs_count_q) < FIFO_DEPTH)
   else $error("least-reliable list queue overflow");
 
   fifo_underflow :
@@ -127,22 +129,22 @@ module crs_chase_chk
     );
 
   // context accounting
-  logic [2:0] busy;
+  logic [CntW-1:0] busy;
 
   assign busy = alloc_cnt_q - done_cnt_q;
 
   context_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(busy) <= Ctxs);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(busy) <= CONTEXTS);
 
   stage_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (3'(lane_cnt_q - done_cnt_q) <= 3'(pre_cnt_q - done_cnt_q)) &&
-      (3'(pre_cnt_q - done_cnt_q) <= busy));
+      (CntW'(lane_cnt_q - done_cnt_q) <= CntW'(pre_cnt_q - done_cnt_q)) &&
+      (CntW'(pre_cnt_q - done_cnt_q) <= busy));
 
   fill_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (3'(fill_cnt_q - done_cnt_q) <= 3'(closed_cnt_q - done_cnt_q)) &&
-      (3'(closed_cnt_q - done_cnt_q) <= busy));
+      (CntW'(fill_cnt_q - done_cnt_q) <= CntW'(closed_cnt_q - done_cnt_q)) &&
+      (CntW'(closed_cnt_q - done_cnt_q) <= busy));
 
   pass_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -290,7 +292,7 @@ module crs_chase_chk
 
   // sampled without reset so that it still shows the contexts of the cycle before rst_n fell
   always_ff @(posedge clk) begin
-    ctxs_full_q <= (int'(busy) == Ctxs);
+    ctxs_full_q <= (int'(busy) == CONTEXTS);
   end
 
   // contexts taken by the codewords of one block so far
@@ -321,7 +323,9 @@ module crs_chase_chk
 endmodule
 
 bind crs_chase crs_chase_chk #(
-    .ETA_MAX(ETA_MAX)
+    .ETA_MAX   (ETA_MAX),
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .CONTEXTS  (CONTEXTS)
 ) u_crs_chase_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
