@@ -478,17 +478,34 @@ failures of n = 255 merge the last one 492 cycles after its end, and the
 4-way block of n = 255 merges its last codeword 681 cycles after the block's
 end against a lock at 935.
 
+Size parameters
+---------------
+
+Three unit parameters are lowered only for the layout of the unit alone.
+``PAR`` (default 32) sets the syndromes that the engine keeps, solves and
+checks, the locator terms of the lanes, the walk and the error values
+(``PAR``/2) and the corrections that a descriptor can take (``PAR``/2 +
+``ETA_MAX``). A build with a smaller ``PAR`` decodes profiles with t up to
+``PAR``/2 only. Its solvers keep their stages with ``PAR``/2 iterations a
+stage on the lanes and ``PAR`` on the winner's solver, so groups are issued
+``PAR``/2 cycles apart, and the Horner pipeline has ``PAR``/2 steps. The check
+keeps its 32 stages, and only the first ``PAR`` of them add. ``PAR`` must be a
+multiple of 4, because the odd part of the locator is evaluated from term
+``PAR``/2 − 1. ``FIFO_DEPTH`` (default 32) sets the entries of the two queues
+that wait for the hard result, and ``CONTEXTS`` (default 4) the number of
+contexts, each with its own confidence store. Both must be powers of two.
+
 Checker
 -------
 
 ``crs_chase_chk`` asserts the queue bounds (no push into a full queue, no pop
 from an empty one, the entries of both queue heads equal to the hard result's),
-at most four busy contexts with the stage counters (filled included) in order,
-a claim only for an allocation or a drop, a merge only for a claimed entry and
-only when no merge is outstanding, one answered merge per finished context,
-read data at most every other cycle, a start mark on every start row read, a
-lane pass only over a ready context that no copy is writing, the solver lanes
-in lockstep with a reserved slot for every result, at most two codewords
+at most ``CONTEXTS`` busy contexts with the stage counters (filled included) in
+order, a claim only for an allocation or a drop, a merge only for a claimed
+entry and only when no merge is outstanding, one answered merge per finished
+context, read data at most every other cycle, a start mark on every start row
+read, a lane pass only over a ready context that no copy is writing, the solver
+lanes in lockstep with a reserved slot for every result, at most two codewords
 waiting for the check, and a winner's locator replaced only when the
-error-value pipeline is empty. ``crs_lrs_select_chk`` asserts the fixed
-latency of a block's first list, the list order and the list bounds.
+error-value pipeline is empty. ``crs_lrs_select_chk`` asserts the fixed latency
+of a block's first list, the list order and the list bounds.

@@ -545,6 +545,20 @@ and the winner search across the lanes are therefore narrower than in the
 block. ``crs_hdr_ctx`` is also laid out on its own, at 160 bits a row, so that
 one context is laid out close to its full size.
 
+With one lane ``crs_chase`` still maps to 312,491 cells at 16 symbols a beat.
+Its solvers, its check and the scaled syndromes of its contexts are sized by 32
+parity symbols, and its two queues that wait for the hard result and its four
+contexts with their confidence stores do not shrink with the beat. Its layout
+therefore also takes ``PAR`` 4 (t = 2), ``FIFO_DEPTH`` 2 and ``CONTEXTS`` 2, at
+4 symbols a beat and ``N_MAX`` 63, and maps to 34,544 cells. The solvers keep
+their stages with fewer iterations a stage, and the check keeps its 32 links,
+of which only the first four add. The error-value pipeline has one Horner step
+a locator term, so it is 14 stages shorter than in the block. The worst path
+between flops is an iteration of a lane solver, whose logic does not depend on
+``PAR``. This layout covers codewords of up to 63 symbols with t up to 2, two
+of them waiting for their hard result and two failing ones in the engine at a
+time.
+
 Synthesis maps the lanes and the contexts once each and links them (section
 Flow settings), while a layout run maps the unit with its leaves in one
 piece, because the flow places and routes one netlist.
@@ -654,8 +668,9 @@ Layout settings
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 24,
        ``HDR_BITS`` 64
    * - ``crs_chase``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``N_MAX`` 1023, ``ETA_MAX`` 1,
-       ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 63, ``ETA_MAX`` 1,
+       ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1, ``PAR`` 4, ``FIFO_DEPTH`` 2,
+       ``CONTEXTS`` 2 (t = 2, 34,544 cells)
    * - ``crs_regs``
      - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10,
        ``HDR_ROWS`` 24, ``HDR_BITS`` 64, ``HDR_SEQS`` 2 (extension limits of

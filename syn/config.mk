@@ -131,8 +131,18 @@ PNR_PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48 HDR_CONTEXTS 2 HDR_ROWS 24 HDR_BIT
 PNR_UTILIZATION_crs_hdr_dec = 25
 
 # The Chase engine is laid out flat with one lane, which covers every pattern
-# only at ETA_MAX 1. It maps to 312,491 cells.
-PNR_PARAMS_crs_chase = GF_M 10 BEAT_SYMS 16 N_MAX 1023 ETA_MAX 1 GF_POLY 1033 FCR 1 LANES 1
+# only at ETA_MAX 1. It maps to 312,491 cells at 16 symbols a beat, because its
+# solvers, check and scaled syndromes are sized by 32 parity symbols, and the
+# two queues that wait for the hard result and the four contexts with their
+# confidence stores do not shrink with the beat. With 4 parity symbols (PAR 4,
+# t = 2), queues of two entries, two contexts, 4 symbols a beat and codewords
+# of up to 63 symbols it maps to 34,544 cells. The solvers keep their stages
+# with fewer iterations, and the check keeps its 32 links, of which only the
+# first four add. The error-value pipeline has one Horner step a locator term,
+# so it is 14 stages shorter. The worst path runs from the read return into the
+# row reader, and the worst between flops is a lane solver's iteration, whose
+# logic is that of the block.
+PNR_PARAMS_crs_chase = GF_M 10 BEAT_SYMS 4 N_MAX 63 ETA_MAX 1 GF_POLY 1033 FCR 1 LANES 1 PAR 4 FIFO_DEPTH 2 CONTEXTS 2
 
 # 60,703 cells with two banks of 24 rows of 64 bits in flops. Most of the rest
 # is the bound check of the 16 extension limits of each bank, one product a
