@@ -56,9 +56,12 @@ link: unit-crs_rsfec_top
 
 # A unit with black boxes stops at its netlist, because the flow's own timing
 # step can't link it, and the timing run links the netlists of its black boxes.
-LINKED = crs_rsfec_top $(foreach unit,$(BLOCK_UNITS),$(if $(LEAVES_$(unit)),$(unit)))
+# With LAYOUT=1 a unit is mapped flat with its leaves, as its layout maps it.
+LINKED = $(if $(filter 1,$(LAYOUT)),,crs_rsfec_top $(foreach unit,$(BLOCK_UNITS),$(if $(LEAVES_$(unit)),$(unit))))
 RESULTS = $(WORK_HOME)/results/asap7/crs_rsfec
+ifneq ($(LAYOUT),1)
 $(foreach unit,$(BLOCK_UNITS),$(eval unit-$(unit): $(addprefix unit-,$(LEAVES_$(unit)))))
+endif
 
 # one unit
 $(sort $(addprefix unit-,$(UNITS) $(BLOCK_UNITS) $(LEAF_UNITS) crs_rsfec_top)): unit-%:
