@@ -50,7 +50,44 @@ One RTL source serves both builds through the parameters of ``crs_rsfec_top``.
 
 The default polynomials are the ones that ``galois.primitive_poly(2, m)``
 returns. Any primitive polynomial and any ``FCR`` may be given at build time.
-Every profile has at most ``PAR_MAX`` = 32 parity symbols (t at most 16).
+
+Size limits
+~~~~~~~~~~~
+
+A build can also be given less decoding capacity than the shipped ones through
+the size limits of ``crs_rsfec_top``. Their defaults are the values of both
+shipped builds, which therefore behave as if the limits did not exist. A build
+with a lower limit refuses through APB every profile and every H bank that it
+cannot decode (see Profiles and H bank registers), so that what it accepts it
+decodes exactly as a shipped build would.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``T_LIMIT``
+     - 16
+     - largest t of a profile, 1 to 16
+   * - ``ILV_LIMIT``
+     - 4
+     - largest interleave depth I of a profile, 1, 2 or 4
+   * - ``HDR_CONTEXTS``
+     - 16
+     - largest number Y of search sequences of an H bank, 1 to 16
+   * - ``HDR_ROWS``
+     - 24
+     - rows of H held by a bank, the largest m_h·(n_h − k_h), up to 24
+   * - ``HDR_BITS``
+     - 384
+     - columns of H held by a bank, the largest m_h·n_h, a multiple of 32 up
+       to 384
+
+Every profile has at most ``PAR_MAX`` = 2·``T_LIMIT`` parity symbols (32, with
+t at most 16, on the shipped builds). The reset profile must have t =
+(``RESET_N`` − ``RESET_K``)/2 of at most ``T_LIMIT``, and elaboration stops
+otherwise.
 
 Code definition
 ---------------
@@ -489,13 +526,19 @@ tag). Software writes
 the shadow profile and then the ``COMMIT`` register. A commit is refused with
 PSLVERR, and changes nothing, unless all of these hold:
 
-* 1 ≤ t ≤ 16 and n − k = 2t;
+* 1 ≤ t ≤ ``T_LIMIT`` and n − k = 2t;
 * 11·W ≤ n ≤ ``N_MAX`` (528 to 1,023 on the large build, 176 to 255 on the
   small one);
 * eta ≤ ``ETA_MAX``;
-* I is 1, 2 or 4 (``ilv`` is not 3) and I·n ≤ 64·W (3,072 symbols on the
-  large build, 1,024 on the small one);
+* I is 1, 2 or 4 (``ilv`` is not 3), I ≤ ``ILV_LIMIT`` and I·n ≤ 64·W
+  (3,072 symbols on the large build, 1,024 on the small one);
 * the H bank is none, or names a bank whose descriptor is valid.
+
+The rules are checked against the shadow as it stands when the ``COMMIT`` write
+completes. Writes to ``PROF_NK`` and ``PROF_CTL`` never complete with PSLVERR,
+whatever field values they hold, so a t above ``T_LIMIT`` or an I above
+``ILV_LIMIT`` is refused by the ``COMMIT`` write that names a direction, exactly
+like an eta above ``ETA_MAX`` or an n above ``N_MAX``.
 
 A valid commit copies the shadow into the pending profile of each direction
 that it names, replacing a pending profile that no codeword has adopted yet.
@@ -621,7 +664,7 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x004
      - ``BUILD``
      - RO
-     - [9:0] ``N_MAX``, [14:12] ``ETA_MAX``, [21:16] ``PAR_MAX``
+     - [9:0] ``N_MAX``, [14:12] ``ETA_MAX``, [21:16] ``PAR_MAX`` (2·``T_LIMIT``)
    * - 0x010
      - ``PROF_NK``
      - RW
@@ -714,7 +757,7 @@ with PSLVERR.
    * - Offset
      - Name
      - Fields
-   * - r·0x40 + w·4 (r < 24, w < 12)
+   * - r·0x40 + w·4 (r < ``HDR_ROWS``, w < ``HDR_BITS``/32)
      - ``H_ROW``
      - bit j holds column 32·w + j of row r of H. Columns at or above n_h·m_h
        and rows at or above m_h·(n_h − k_h) are not used.
@@ -739,7 +782,9 @@ with PSLVERR.
      - ``LIMIT_y``
      - [12:0] L_y
 
-Unused bits read as zero. The bank check is computed from the stored
+Unused bits read as zero. On a build with ``HDR_CONTEXTS`` below 16, ``LIMIT_y``
+for y at or above ``HDR_CONTEXTS`` reads as zero and a write to it completes
+without error and is not kept. The bank check is computed from the stored
 descriptor words in a four-cycle pipeline. A write to ``CTRL`` in the four cycles
 after a write to a descriptor word of the same bank (``CODE`` to ``LIMIT_y``), or
 after reset, waits until the check covers the current contents: it has up to three wait states when it
@@ -747,11 +792,11 @@ follows the descriptor write back to back, and none when three idle cycles
 separate them. A write of one to ``CTRL`` valid completes with PSLVERR, leaving
 the bank invalid, unless every rule holds:
 
-* m_h is 2 to 6, n_h = 2^m_h − 1, 0 < k_h < n_h, m_h·(n_h − k_h) ≤ 24 and
-  m_h·n_h ≤ 384;
+* m_h is 2 to 6, n_h = 2^m_h − 1, 0 < k_h < n_h, m_h·(n_h − k_h) ≤
+  ``HDR_ROWS`` and m_h·n_h ≤ ``HDR_BITS`` (24 and 384 on the shipped builds);
 * the mode is cyclic, squaring or hybrid, and a polynomial basis is used only
   with the cyclic mode;
-* 1 ≤ Y ≤ 16, and Y is at most the number of permutations of the mode (n_h,
+* 1 ≤ Y ≤ ``HDR_CONTEXTS`` (16 on the shipped builds), and Y is at most the number of permutations of the mode (n_h,
   m_h or m_h·n_h);
 * ΔT is a power of two from 1 to 64;
 * for every confidence c, agree ≥ disagree and agree ≥ −ΔT, where agree is entry
