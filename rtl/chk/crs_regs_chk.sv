@@ -5,7 +5,9 @@ module crs_regs_chk
 #(
     parameter int unsigned CNT_NUM   = 7,
     parameter int unsigned COUNT_W   = 32,
-    parameter int unsigned BEAT_SYMS = 48
+    parameter int unsigned BEAT_SYMS = 48,
+    parameter int unsigned T_LIMIT   = T_MAX,
+    parameter int unsigned ILV_LIMIT = ILV_MAX
 ) (
     input logic clk,
     input logic rst_n,
@@ -169,6 +171,31 @@ module crs_regs_chk
       regs_enc_prof_q
   ));
 
+  // a build refuses what it cannot decode
+  function automatic logic limits_ok(input crs_profile_t prof);
+    return (prof.t != '0) && (prof.t <= T_W'(T_LIMIT)) &&
+        (ilv_depth(prof.ilv) <= (ILV_MAX + 1)'(ILV_LIMIT));
+  endfunction
+
+  a_commit_over_limit_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      apb_done && apb_pwrite && (apb_paddr == AddrCommit) && apb_pstrb[0] && (apb_pwdata[1:0] != '0)
+      && !limits_ok(
+      shadow_q
+  ) |-> apb_pslverr);
+
+  a_front_commit_limits :
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
+      front_commit_done |=> limits_ok(
+      regs_front_prof_q
+  ));
+
+  a_enc_commit_limits :
+  assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
+      enc_commit_done |=> limits_ok(
+      regs_enc_prof_q
+  ));
+
   a_front_pulse_cause :
   assert property (@(posedge clk) disable iff (!rst_edge_n || !edge_reset_seen)
       regs_front_commit_q |-> front_commit_prev || !boot_done_prev);
@@ -211,7 +238,9 @@ endmodule
 bind crs_regs crs_regs_chk #(
     .CNT_NUM  (CntNum),
     .COUNT_W  (CountW),
-    .BEAT_SYMS(BEAT_SYMS)
+    .BEAT_SYMS(BEAT_SYMS),
+    .T_LIMIT  (T_LIMIT),
+    .ILV_LIMIT(ILV_LIMIT)
 ) u_regs_chk (
     .clk                (clk),
     .rst_n              (rst_n),

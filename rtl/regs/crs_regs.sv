@@ -8,6 +8,8 @@ module crs_regs
     parameter int unsigned HDR_ROWS = HDR_ROWS_MAX,
     parameter int unsigned HDR_BITS = HDR_BITS_MAX,
     parameter int unsigned HDR_SEQS = HDR_SEQ_MAX,
+    parameter int unsigned T_LIMIT = T_MAX,
+    parameter int unsigned ILV_LIMIT = ILV_MAX,
     parameter crs_profile_t RESET_PROFILE = '{
         ilv: '0,
         tag: '0,
@@ -87,6 +89,11 @@ module crs_regs
   localparam int unsigned NMin = CW_MIN_CYCLES * BEAT_SYMS;
   localparam int unsigned BlockMax = 64 * BEAT_SYMS;
   localparam logic [ILV_W-1:0] IlvBad = ILV_W'(3);
+
+  if (T_LIMIT < 1 || T_LIMIT > T_MAX || ILV_LIMIT < 1 || ILV_LIMIT > ILV_MAX ||
+      (ILV_LIMIT & (ILV_LIMIT - 1)) != 0) begin : g_limit_check
+    $error("crs_regs: unsupported T_LIMIT or ILV_LIMIT");
+  end
 
   // counters, in address order
   localparam int unsigned CntCw = 0;
@@ -178,16 +185,19 @@ module crs_regs
   // profile rules other than the bank
   // verilator lint_off CMPCONST
   // verilator lint_off UNUSEDSIGNAL
-  // the n <= N_MAX rule is always met when N_MAX is the largest n, and the tag,
-  // soft enable and bank are free
+  // the n <= N_MAX, t <= T_LIMIT and I <= ILV_LIMIT rules are always met at their
+  // largest values, and the tag, soft enable and bank are free
   function automatic logic prof_fields_ok(input crs_profile_t prof);
     logic [    N_W:0] parity;
     logic [BLK_W-1:0] block;
+    logic [ILV_MAX:0] depth;
     parity = {1'b0, prof.n} - {1'b0, prof.k};
     block  = BLK_W'(prof.n) << prof.ilv;
-    return (prof.t != '0) && (prof.t <= T_W'(T_MAX)) && (parity == (N_W + 1)'({prof.t, 1'b0}))
+    depth  = ilv_depth(prof.ilv);
+    return (prof.t != '0) && (prof.t <= T_W'(T_LIMIT)) && (parity == (N_W + 1)'({prof.t, 1'b0}))
         && (prof.n >= N_W'(NMin)) && (prof.n <= N_W'(N_MAX)) && (prof.eta <= ETA_W'(ETA_MAX))
-        && (prof.ilv != IlvBad) && (block <= BLK_W'(BlockMax));
+        && (prof.ilv != IlvBad) && (depth <= (ILV_MAX + 1)'(ILV_LIMIT))
+        && (block <= BLK_W'(BlockMax));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_on CMPCONST
@@ -635,7 +645,7 @@ module crs_regs
   assign id_rd = '{magic: IdMagic, sym_bits: 8'(GF_M), beat_syms: 8'(BEAT_SYMS)};
   assign build_rd = '{
           pad_top: '0,
-          par_max: 6'(PAR_MAX),
+          par_max: 6'(2 * T_LIMIT),
           pad_eta: 1'b0,
           eta_max: 3'(ETA_MAX),
           pad_n: '0,
