@@ -34,7 +34,7 @@ module crs_bm
   localparam int unsigned LenMax = (1 << T_W) - 1;
 
   // Omega = S * Lambda mod x^(2t), Horner over S with MacTerms products per coefficient
-  localparam int unsigned OmegaLen = T_MAX;
+  localparam int unsigned OmegaLen = TCap;
   localparam int unsigned MacTerms = mac_terms();
   localparam int unsigned MacCycles = (OmegaLen + MacTerms - 1) / MacTerms;
   localparam int unsigned MacLen = MacCycles * MacTerms;
@@ -77,7 +77,7 @@ module crs_bm
   always_comb begin
     init_state = '0;
     for (int unsigned pos = 0; pos < PAR; pos++) begin
-      if (LenW'(pos) < {in_t, 1'b0}) begin
+      if ((T_W + 1)'(pos) < {in_t, 1'b0}) begin
         init_state.delta[pos] = in_syn[pos];
       end
     end
@@ -121,7 +121,7 @@ module crs_bm
 
     // iterations past 2t only shift the array down, so Lambda always leaves at LambdaBase
     assign iter = IterW'(stage * ITER_PER_STAGE) + IterW'(count);
-    assign update = LenW'(iter) < {state.t, 1'b0};
+    assign update = (T_W + 1)'(iter) < {state.t, 1'b0};
     assign gain = update ? state.gamma : sym_t'(1);
     assign disc = update ? state.delta[0] : '0;
     assign swap = (disc != '0) && ({state.len, 1'b0} <= (LenW + 1)'(iter));
@@ -284,11 +284,12 @@ module crs_bm
       for (int unsigned coef = 0; coef <= T_MAX; coef++) begin
         out_lambda_q[coef] <= mac_lambda[coef];
       end
+      out_omega_q <= '0;
       for (int unsigned coef = 0; coef < OmegaLen; coef++) begin
-        out_omega_q[coef] <= (LenW'(coef) < {mac_t, 1'b0}) ? mac_acc_next[coef] : '0;
+        out_omega_q[coef] <= ((T_W + 1)'(coef) < {mac_t, 1'b0}) ? mac_acc_next[coef] : '0;
       end
       // L can reach 2t = 32, one more than T_W holds, so it saturates and still exceeds t
-      out_len_q <= (mac_len > LenW'(LenMax)) ? T_W'(LenMax) : T_W'(mac_len);
+      out_len_q <= ((T_W + 1)'(mac_len) > (T_W + 1)'(LenMax)) ? T_W'(LenMax) : T_W'(mac_len);
       out_ctx_q <= mac_ctx;
     end
   end
