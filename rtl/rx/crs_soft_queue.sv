@@ -52,14 +52,18 @@ module crs_soft_queue
   end
 
   // Below the default, the corrections above CORR_LIMIT are cleared in every
-  // stored word, header masks included, because only layout builds it so.
+  // stored word and header masks are cut to the same bits. The bit count of a
+  // header lies among the cleared corrections, so it is put back.
   function automatic crs_desc_t kept(input crs_desc_t desc);
-    crs_desc_t result;
+    crs_desc_t     result;
+    crs_hdr_desc_t header;
     result = desc;
     for (int unsigned corr = CORR_LIMIT; corr < CORR_MAX; corr++) begin
       result.corr[corr] = '0;
     end
-    return result;
+    header = crs_hdr_desc_t'(result);
+    header.corr_cnt = desc[HDR_BITS_MAX+:CNT_W];
+    return crs_desc_t'(header);
   endfunction
 
   // entry state
