@@ -1,7 +1,9 @@
 module crs_hbank_chk
   import crs_pkg::*;
 #(
-    parameter int unsigned CHECK_DEPTH = 4
+    parameter int unsigned CHECK_DEPTH = 4,
+    parameter int unsigned HDR_ROWS    = HDR_ROWS_MAX,
+    parameter int unsigned HDR_BITS    = HDR_BITS_MAX
 ) (
     input logic clk,
     input logic rst_edge_n,
@@ -18,8 +20,8 @@ module crs_hbank_chk
     input logic desc_wr,
     input logic hbank_hold,
 
-    input logic            [HDR_ROWS_MAX-1:0][HDR_BITS_MAX-1:0] hbank_rows_q,
-    input crs_hbank_desc_t                                      hbank_desc_q
+    input logic            [HDR_ROWS-1:0][HDR_BITS-1:0] hbank_rows_q,
+    input crs_hbank_desc_t                              hbank_desc_q
 );
 
   // the edge copy of the reset comes out of the synchronizer one clock after
@@ -82,7 +84,9 @@ module crs_hbank_chk
 endmodule
 
 bind crs_hbank crs_hbank_chk #(
-    .CHECK_DEPTH(CheckDepth)
+    .CHECK_DEPTH(CheckDepth),
+    .HDR_ROWS   (HDR_ROWS),
+    .HDR_BITS   (HDR_BITS)
 ) u_crs_hbank_chk (
     .clk          (clk),
     .rst_edge_n   (rst_edge_n),
