@@ -14,6 +14,8 @@ module crs_rsfec_top
     parameter  int unsigned HDR_CONTEXTS = HDR_SEQ_MAX,
     parameter  int unsigned HDR_ROWS     = HDR_ROWS_MAX,
     parameter  int unsigned HDR_BITS     = HDR_BITS_MAX,
+    parameter  int unsigned T_LIMIT      = T_MAX,
+    parameter  int unsigned ILV_LIMIT    = ILV_MAX,
     localparam int unsigned SymsW        = BEAT_SYMS * GF_M,
     localparam int unsigned RxInW        = SymsW * (1 + REL_W)
 ) (
@@ -52,6 +54,23 @@ module crs_rsfec_top
 
     output logic irq
 );
+
+  // hard path sized by the code limit
+  localparam int unsigned Par = 2 * T_LIMIT;
+  localparam int unsigned BmStages = (Par + CW_MIN_CYCLES - 1) / CW_MIN_CYCLES;
+  localparam int unsigned BmIters = (Par + BmStages - 1) / BmStages;
+
+  // A stored word keeps the corrections of a rescue (t flips at most, plus the
+  // LRS) and the header masks that share its bits. Below T_MAX both are cut to
+  // what the build can produce.
+  localparam int unsigned CorrW = $bits(crs_corr_t);
+  localparam int unsigned MaskCorrs = (HDR_BITS + CorrW - 1) / CorrW;
+  localparam int unsigned CorrLimit = (T_LIMIT == T_MAX) ? CORR_MAX :
+      ((T_LIMIT + ETA_MAX > MaskCorrs) ? T_LIMIT + ETA_MAX : MaskCorrs);
+
+  if (T_LIMIT < 1 || T_LIMIT > T_MAX || (RESET_N - RESET_K) / 2 > T_LIMIT) begin : g_limit_check
+    $error("crs_rsfec_top: T_LIMIT must lie between 1 and T_MAX and cover the reset profile");
+  end
 
   localparam crs_profile_t ResetProfile = '{
       ilv: '0,
@@ -109,6 +128,9 @@ module crs_rsfec_top
       .GF_M         (GF_M),
       .HDR_ROWS     (HDR_ROWS),
       .HDR_BITS     (HDR_BITS),
+      .HDR_SEQS     (HDR_CONTEXTS),
+      .T_LIMIT      (T_LIMIT),
+      .ILV_LIMIT    (ILV_LIMIT),
       .RESET_PROFILE(ResetProfile)
   ) u_regs (
       .clk                     (clk),
@@ -183,7 +205,8 @@ module crs_rsfec_top
   logic                                  syn_abort;
   crs_hard_ctx_t                         syn_in_ctx;
   logic                                  syn_bm_valid_q;
-  logic          [PAR_MAX-1:0][GF_M-1:0] syn_bm_syn_q;
+  logic          [    Par-1:0][GF_M-1:0] syn_bm_syn_q;
+  logic          [PAR_MAX-1:0][GF_M-1:0] syn_chase_syn_q;
   crs_hard_ctx_t                         syn_out_ctx_q;
   logic          [ SLOT_W-1:0]           syn_out_slot_q;
   crs_hard_ctx_t                         syn_bm_ctx_q;
@@ -201,7 +224,7 @@ module crs_rsfec_top
   crs_syndrome #(
       .GF_M     (GF_M),
       .BEAT_SYMS(BEAT_SYMS),
-      .PAR      (PAR_MAX),
+      .PAR      (Par),
       .GF_POLY  (GF_POLY),
       .FCR      (FCR),
       .CTX_W    ($bits(crs_hard_ctx_t)),
@@ -224,6 +247,8 @@ module crs_rsfec_top
       .out_slot_q (syn_out_slot_q)
   );
 
+  assign syn_chase_syn_q = (PAR_MAX * GF_M)'(syn_bm_syn_q);
+
   // each codeword of a block owns the entry after its predecessor's
   always_comb begin
     syn_bm_ctx_q       = syn_out_ctx_q;
@@ -241,9 +266,9 @@ module crs_rsfec_top
   crs_bm #(
       .GF_M          (GF_M),
       .GF_POLY       (GF_POLY),
-      .PAR           (PAR_MAX),
-      .STAGES        (3),
-      .ITER_PER_STAGE(CW_MIN_CYCLES),
+      .PAR           (Par),
+      .STAGES        (BmStages),
+      .ITER_PER_STAGE(BmIters),
       .CTX_W         ($bits(crs_hard_ctx_t))
   ) u_rx_bm (
       .clk         (clk),
@@ -269,7 +294,8 @@ module crs_rsfec_top
       .BEAT_SYMS(BEAT_SYMS),
       .N_MAX    (N_MAX),
       .GF_POLY  (GF_POLY),
-      .FCR      (FCR)
+      .FCR      (FCR),
+      .T_LIMIT  (T_LIMIT)
   ) u_rx_chien_forney (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
@@ -345,7 +371,9 @@ module crs_rsfec_top
   logic                               queue_hdr_merge_ack_q;
   logic                               queue_hdr_merge_drop_q;
 
-  crs_soft_queue u_soft_queue (
+  crs_soft_queue #(
+      .CORR_LIMIT(CorrLimit)
+  ) u_soft_queue (
       .clk                      (clk),
       .rst_n                    (dp_rst_n),
       .front_queue_marks_q      (front_rx_marks_q),
@@ -383,7 +411,8 @@ module crs_rsfec_top
   crs_lrs_select #(
       .GF_M(GF_M),
       .BEAT_SYMS(BEAT_SYMS),
-      .ETA_MAX(ETA_MAX)
+      .ETA_MAX(ETA_MAX),
+      .SLOTS(ILV_LIMIT)
   ) u_lrs_select (
       .clk(clk),
       .rst_n(dp_rst_n),
@@ -408,7 +437,7 @@ module crs_rsfec_top
       .clk(clk),
       .rst_n(dp_rst_n),
       .syn_chase_valid_q(syn_bm_valid_q),
-      .syn_chase_syn_q(syn_bm_syn_q),
+      .syn_chase_syn_q(syn_chase_syn_q),
       .syn_chase_ctx_q(syn_bm_ctx_q),
       .lrs_chase_valid_q(lrs_chase_valid_q),
       .lrs_chase_list_q(lrs_chase_list_q),
@@ -457,8 +486,9 @@ module crs_rsfec_top
 
   // output patch and status
   crs_rx_out #(
-      .GF_M     (GF_M),
-      .BEAT_SYMS(BEAT_SYMS)
+      .GF_M      (GF_M),
+      .BEAT_SYMS (BEAT_SYMS),
+      .CORR_LIMIT(CorrLimit)
   ) u_rx_out (
       .clk                      (clk),
       .rst_n                    (dp_rst_n),
@@ -487,7 +517,8 @@ module crs_rsfec_top
       .BEAT_SYMS(BEAT_SYMS),
       .N_MAX    (N_MAX),
       .GF_POLY  (GF_POLY),
-      .FCR      (FCR)
+      .FCR      (FCR),
+      .PAR      (Par)
   ) u_encoder (
       .clk               (clk),
       .rst_n             (dp_rst_n),
