@@ -29,7 +29,7 @@ def seed_for(default):
 
 
 def random_profile(build, rng, tag, n=None, t=None, eta=None, soft_en=None):
-    t = rng.randint(1, 16) if t is None else t
+    t = rng.randint(1, build.t_limit) if t is None else t
     n = rng.randint(11 * build.w, build.n_max) if n is None else n
     eta = rng.randint(0, build.eta_max) if eta is None else eta
     soft_en = rng.randint(0, 1) if soft_en is None else soft_en

@@ -7,6 +7,7 @@ from .profile import Profile
 
 PAR_MAX = 32
 T_MAX = PAR_MAX // 2
+ILV_DEPTH_MAX = 4
 CW_GAP_MAX = 8
 CW_MIN_CYCLES = 11
 LATENCY = 1024
@@ -16,19 +17,26 @@ class Build:
     """Elaboration parameters of one build, with the field tables the model works from."""
 
     def __init__(self, gf_m, beat_syms, n_max, eta_max, gf_poly, fcr, reset_n=None, reset_k=None,
-                 reset_tag=0):
+                 reset_tag=0, t_limit=T_MAX, ilv_limit=ILV_DEPTH_MAX, hdr_contexts=16, hdr_rows=24,
+                 hdr_bits=384):
         self.m = gf_m
         self.w = beat_syms
         self.n_max = n_max
         self.eta_max = eta_max
         self.poly = gf_poly
         self.fcr = fcr
-        self.par_max = PAR_MAX
+        # size limits, whose defaults are those of the shipped builds
+        self.t_limit = t_limit
+        self.ilv_limit = ilv_limit
+        self.hdr_contexts = hdr_contexts
+        self.hdr_rows = hdr_rows
+        self.hdr_bits = hdr_bits
+        self.par_max = 2 * t_limit
         self.order = 1 << gf_m
 
         # top-level defaults are 544/514, which do not fit a small field
         if reset_n is None:
-            reset_n, reset_k = (544, 514) if n_max >= 544 else (n_max, n_max - PAR_MAX)
+            reset_n, reset_k = (544, 514) if n_max >= 544 else (n_max, n_max - self.par_max)
         self.reset_profile = Profile(reset_n, reset_k, (reset_n - reset_k) // 2, tag=reset_tag)
 
         # log and antilog tables, antilog doubled to skip a modulo
@@ -67,7 +75,8 @@ class Build:
 
     @classmethod
     def reduced(cls):
-        return cls(8, 16, 255, 1, 0x11D, 1, 255, 223, 0)
+        return cls(8, 4, 255, 1, 0x11D, 1, 255, 247, 0, t_limit=4, ilv_limit=1, hdr_contexts=1,
+                   hdr_bits=64)
 
     def __repr__(self):
         return (f"Build(m={self.m}, w={self.w}, n_max={self.n_max}, eta_max={self.eta_max}, "

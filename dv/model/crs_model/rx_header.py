@@ -55,11 +55,12 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
-def offset_in_map(offset):
+def offset_in_map(offset, rows=ROWS, row_words=ROW_WORDS):
+    """Whether a bank offset is mapped, on a build whose banks hold `rows` rows of `row_words` words."""
     if offset & 3:
         return False
     if offset < ROWS * ROW_STRIDE:
-        return offset % ROW_STRIDE < ROW_WORDS * 4
+        return offset // ROW_STRIDE < rows and offset % ROW_STRIDE < row_words * 4
     return offset in DESCRIPTOR_MASKS
 
 
@@ -160,19 +161,21 @@ class BankDescriptor:
                               bias=self.bias, table=self.table, step_limit=self.step_limit,
                               mode=self.mode_name)
 
-    def check(self):
-        """Bank check on a write of one to CTRL valid. Returns the rules broken."""
+    def check(self, rows=STATE_BITS_MAX, bits=WORD_BITS_MAX, sequences=SEQUENCES):
+        """Bank check on a write of one to CTRL valid, on a build whose banks hold `rows` rows of
+        `bits` columns and whose decoder searches up to `sequences` sequences. Returns the rules
+        broken."""
         errors = []
         m, n, k = self.m, self.n, self.k
         if not M_RANGE[0] <= m <= M_RANGE[1] or n != (1 << m) - 1 or not 0 < k < n:
             errors.append(f"RS({n}, {k}) over m = {m} is not a full-length code")
-        if m * (n - k) > STATE_BITS_MAX or m * n > WORD_BITS_MAX:
+        if m * (n - k) > rows or m * n > bits:
             errors.append(f"RS({n}, {k}) exceeds the trellis or word size")
         if self.mode > 2:
             errors.append(f"permutation mode {self.mode}")
         elif self.basis and self.mode != 0:
             errors.append("polynomial basis outside the cyclic mode")
-        if not 1 <= self.sequences <= SEQUENCES:
+        if not 1 <= self.sequences <= sequences:
             errors.append(f"Y = {self.sequences}")
         elif self.sequences > self.permutation_count():
             errors.append(f"Y = {self.sequences} above {self.permutation_count()} permutations")
@@ -245,19 +248,28 @@ def bank_code(descriptor, rows):
 class BankRegisters:
     """Register contents of one H bank. Contents start at zero and survive presetn."""
 
-    def __init__(self):
+    def __init__(self, sequences=SEQUENCES):
         self.rows = [[0] * ROW_WORDS for _ in range(ROWS)]
         self.words = {offset: 0 for offset in DESCRIPTOR_MASKS}
         self.valid = False
+        self.sequences = sequences
+
+    def dropped(self, offset):
+        """A limit of a sequence above those the build searches, which reads zero and keeps nothing."""
+        return LIMIT + 4 * self.sequences <= offset < LIMIT + 4 * SEQUENCES
 
     def read(self, offset):
         if offset < ROWS * ROW_STRIDE:
             return self.rows[offset // ROW_STRIDE][offset % ROW_STRIDE // 4]
         if offset == CTRL:
             return int(self.valid)
+        if self.dropped(offset):
+            return 0
         return self.words[offset]
 
     def store(self, offset, data, mask):
+        if self.dropped(offset):
+            return
         mask &= offset_mask(offset)
         if offset < ROWS * ROW_STRIDE:
             row, word = offset // ROW_STRIDE, offset % ROW_STRIDE // 4
