@@ -10,12 +10,17 @@ TOP := crs_rsfec_top
 
 LARGE_PARAMS := GF_M=10 BEAT_SYMS=48 N_MAX=1023 ETA_MAX=5 GF_POLY=1033 FCR=1 RESET_N=544 RESET_K=514
 SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=223
+# the gate-level build, as syn/config.mk gives it
+REDUCED_PARAMS := GF_M=8 BEAT_SYMS=4 N_MAX=255 ETA_MAX=1 GF_POLY=285 FCR=1 RESET_N=255 RESET_K=247 \
+  CHASE_LANES=1 HDR_CONTEXTS=1 HDR_ROWS=24 HDR_BITS=64 T_LIMIT=4 ILV_LIMIT=1
 
-LINT_STEPS := $(foreach tool,verilator slang,$(foreach build,large small,lint-$(tool)-$(build)))
-# the lint and elab steps of both builds, longest first
-STATIC_STEPS := elab-large lint-verilator-large elab-small lint-verilator-small lint-slang-large lint-slang-small
+LINT_STEPS := $(foreach tool,verilator slang,$(foreach build,large small reduced,lint-$(tool)-$(build)))
+# the lint and elab steps of every build, longest first
+STATIC_STEPS := elab-large lint-verilator-large elab-small lint-verilator-small elab-reduced lint-slang-large \
+  lint-slang-small lint-verilator-reduced lint-slang-reduced
 
-.PHONY: all lint lint-large lint-small $(LINT_STEPS) test coverage formal elab elab-large elab-small lint-elab \
+.PHONY: all lint lint-large lint-small lint-reduced $(LINT_STEPS) test coverage formal elab elab-large elab-small \
+  elab-reduced lint-elab \
   header-target mutants mutant-proofs synth pnr \
   gates gates-netlist gates-reset gates-test venv clean
 
@@ -28,7 +33,7 @@ venv:
 lint:
 	$(MAKE) --no-print-directory -j $(JOBS) $(LINT_STEPS)
 
-lint-large lint-small: lint-%: lint-verilator-% lint-slang-%
+lint-large lint-small lint-reduced: lint-%: lint-verilator-% lint-slang-%
 
 # -fno-dfg saves about a quarter of the lint time. The data-flow optimizer only simplifies
 # logic, and without it no loop is broken, so a warning can appear but none can vanish.
@@ -41,14 +46,14 @@ $(filter lint-slang-%,$(LINT_STEPS)): lint-slang-%:
 	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS))
 
 elab:
-	$(MAKE) --no-print-directory -j $(JOBS) elab-large elab-small
+	$(MAKE) --no-print-directory -j $(JOBS) elab-large elab-small elab-reduced
 
 lint-elab:
 	$(MAKE) --no-print-directory -j $(JOBS) $(STATIC_STEPS)
 
 # read_slang hands over a flat netlist, and check runs before any clean-up, so that
 # logic without a load is checked as well
-elab-large elab-small: elab-%:
+elab-large elab-small elab-reduced: elab-%:
 	mkdir -p build/elab
 	yosys -q -l build/elab/$*.log -p "read_slang --top $(TOP) -f $(RTL_F) \
 	  $(addprefix -G,$($(shell echo $* | tr a-z A-Z)_PARAMS)); \

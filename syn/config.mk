@@ -162,23 +162,27 @@ SMALL_PARAMS_crs_hdr_dec = GF_M 8 BEAT_SYMS 16
 SMALL_PARAMS_crs_hdr_ctx =
 
 # reduced build, for the gate-level checks
-# The small build with one Chase lane (every pattern of ETA_MAX 1 has its own
-# lane), one Fano context and H banks of 24 rows of 64 bits, which still hold
-# the (15,9) header code over GF(2^4).
-REDUCED_PARAMS_crs_rsfec_top = GF_M 8 BEAT_SYMS 16 N_MAX 255 ETA_MAX 1 GF_POLY 285 FCR 1 RESET_N 255 RESET_K 223 CHASE_LANES 1 HDR_CONTEXTS 1 HDR_ROWS 24 HDR_BITS 64
-REDUCED_PARAMS_crs_regs = BEAT_SYMS 16 N_MAX 255 ETA_MAX 1 GF_M 8 HDR_ROWS 24 HDR_BITS 64 RESET_PROFILE 17005823
-REDUCED_PARAMS_crs_rx_front = $(SMALL_PARAMS_crs_rx_front)
-REDUCED_PARAMS_crs_syndrome = $(SMALL_PARAMS_crs_syndrome)
-REDUCED_PARAMS_crs_bm = $(SMALL_PARAMS_crs_bm)
-REDUCED_PARAMS_crs_chien_forney = $(SMALL_PARAMS_crs_chien_forney)
-REDUCED_PARAMS_crs_delay_buffer = $(SMALL_PARAMS_crs_delay_buffer)
-REDUCED_PARAMS_crs_soft_queue =
-REDUCED_PARAMS_crs_rx_out = $(SMALL_PARAMS_crs_rx_out)
-REDUCED_PARAMS_crs_encoder = $(SMALL_PARAMS_crs_encoder)
-REDUCED_PARAMS_crs_lrs_select = GF_M 8 BEAT_SYMS 16 ETA_MAX 1
-REDUCED_PARAMS_crs_chase = GF_M 8 BEAT_SYMS 16 N_MAX 255 ETA_MAX 1 GF_POLY 285 FCR 1 LANES 1
-REDUCED_PARAMS_crs_chase_lane = GF_M 8 BEAT_SYMS 16 ETA_MAX 1 GF_POLY 285 SCORE_W 8
-REDUCED_PARAMS_crs_hdr_dec = GF_M 8 BEAT_SYMS 16 HDR_CONTEXTS 1 HDR_ROWS 24 HDR_BITS 64
+# GF(2^8) at 4 symbols a beat, t up to 4 (8 parity symbols on the hard path and
+# the encoder), single codewords only, one Chase lane (every pattern of ETA_MAX
+# 1 has its own lane), one Fano context and H banks of 24 rows of 64 bits,
+# which still hold the (15,9) header code over GF(2^4). The key equation runs
+# its 8 iterations in one stage. A stored word keeps t + ETA_MAX = 5
+# corrections, whose 100 bits also hold a header mask of 64 bits.
+# RESET_PROFILE is n 255, k 247, t 4, every other field 0.
+REDUCED_PARAMS_crs_rsfec_top = GF_M 8 BEAT_SYMS 4 N_MAX 255 ETA_MAX 1 GF_POLY 285 FCR 1 RESET_N 255 RESET_K 247 CHASE_LANES 1 HDR_CONTEXTS 1 HDR_ROWS 24 HDR_BITS 64 T_LIMIT 4 ILV_LIMIT 1
+REDUCED_PARAMS_crs_regs = BEAT_SYMS 4 N_MAX 255 ETA_MAX 1 GF_M 8 HDR_ROWS 24 HDR_BITS 64 HDR_SEQS 1 T_LIMIT 4 ILV_LIMIT 1 RESET_PROFILE 4447487
+REDUCED_PARAMS_crs_rx_front = GF_M 8 BEAT_SYMS 4 N_MAX 255
+REDUCED_PARAMS_crs_syndrome = GF_M 8 BEAT_SYMS 4 PAR 8 GF_POLY 285 FCR 1 CTX_W 61 OUT_GAP 11
+REDUCED_PARAMS_crs_bm = GF_M 8 GF_POLY 285 PAR 8 STAGES 1 ITER_PER_STAGE 8 CTX_W 61
+REDUCED_PARAMS_crs_chien_forney = GF_M 8 BEAT_SYMS 4 N_MAX 255 GF_POLY 285 FCR 1 T_LIMIT 4
+REDUCED_PARAMS_crs_delay_buffer = GF_M 8 BEAT_SYMS 4 LATENCY 1012
+REDUCED_PARAMS_crs_soft_queue = CORR_LIMIT 5
+REDUCED_PARAMS_crs_rx_out = GF_M 8 BEAT_SYMS 4 CORR_LIMIT 5
+REDUCED_PARAMS_crs_encoder = GF_M 8 BEAT_SYMS 4 N_MAX 255 GF_POLY 285 FCR 1 PAR 8
+REDUCED_PARAMS_crs_lrs_select = GF_M 8 BEAT_SYMS 4 ETA_MAX 1 SLOTS 1
+REDUCED_PARAMS_crs_chase = GF_M 8 BEAT_SYMS 4 N_MAX 255 ETA_MAX 1 GF_POLY 285 FCR 1 LANES 1
+REDUCED_PARAMS_crs_chase_lane = GF_M 8 BEAT_SYMS 4 ETA_MAX 1 GF_POLY 285 SCORE_W 8
+REDUCED_PARAMS_crs_hdr_dec = GF_M 8 BEAT_SYMS 4 HDR_CONTEXTS 1 HDR_ROWS 24 HDR_BITS 64
 REDUCED_PARAMS_crs_hdr_ctx = ROWS 24 BITS 64
 
 ifeq ($(BUILD),small)

@@ -26,8 +26,8 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 
 # the reduced build, as syn/config.mk gives it to crs_rsfec_top
-REDUCED = dict(runner.SMALL, ETA_MAX=1, RESET_N=255, RESET_K=223, RESET_TAG=0, CHASE_LANES=1,
-               HDR_CONTEXTS=1, HDR_ROWS=24, HDR_BITS=64)
+REDUCED = dict(runner.SMALL, BEAT_SYMS=4, ETA_MAX=1, RESET_N=255, RESET_K=247, RESET_TAG=0,
+               CHASE_LANES=1, HDR_CONTEXTS=1, HDR_ROWS=24, HDR_BITS=64, T_LIMIT=4, ILV_LIMIT=1)
 ENV = {"CRS_BUILD": "reduced", "COCOTB_REWRITE_ASSERTION_FILES": "top_*.py"}
 
 
@@ -41,7 +41,8 @@ def main():
     args = parser.parse_args()
 
     if args.rtl:
-        sources = runner.filelist("rtl/crs_rsfec.f") + sorted((DV / "models").glob("*.sv"))
+        sources = (runner.filelist("rtl/crs_rsfec.f") + runner.filelist("rtl/crs_rsfec_chk.f")
+                   + sorted((DV / "models").glob("*.sv")))
         runner.run("crs_rsfec_top", args.module, TESTS, sources, "top_reduced", parameters=REDUCED,
                    testcase=args.testcase, extra_env=ENV, **runner.TOP_OPTIONS)
         return
