@@ -16,6 +16,9 @@ module crs_rsfec_top
     parameter  int unsigned HDR_BITS     = HDR_BITS_MAX,
     parameter  int unsigned T_LIMIT      = T_MAX,
     parameter  int unsigned ILV_LIMIT    = ILV_MAX,
+    parameter  int unsigned CHIEN_REPLAY = HARD_LATENCY,
+    parameter  int unsigned CHIEN_TAGS   = 16,
+    parameter  int unsigned CHIEN_PICKS  = 2,
     localparam int unsigned SymsW        = BEAT_SYMS * GF_M,
     localparam int unsigned RxInW        = SymsW * (1 + REL_W)
 ) (
@@ -290,12 +293,15 @@ module crs_rsfec_top
   crs_desc_t              chien_queue_wr_desc_q;
 
   crs_chien_forney #(
-      .GF_M     (GF_M),
-      .BEAT_SYMS(BEAT_SYMS),
-      .N_MAX    (N_MAX),
-      .GF_POLY  (GF_POLY),
-      .FCR      (FCR),
-      .T_LIMIT  (T_LIMIT)
+      .GF_M          (GF_M),
+      .BEAT_SYMS     (BEAT_SYMS),
+      .N_MAX         (N_MAX),
+      .GF_POLY       (GF_POLY),
+      .FCR           (FCR),
+      .T_LIMIT       (T_LIMIT),
+      .REPLAY_LATENCY(CHIEN_REPLAY),
+      .TAGS          (CHIEN_TAGS),
+      .PICKS         (CHIEN_PICKS)
   ) u_rx_chien_forney (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
