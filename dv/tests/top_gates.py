@@ -46,7 +46,7 @@ async def reduced_run(dut):
     bench, registers, coder = await setup(dut, seed_for(1501), 20000)
     build = bench.build
     t = 4
-    n = 11 * build.w
+    n = build.n_max
     profile = Profile(n, n - 2 * t, t, build.eta_max, 1, 1, 0x31)
     code = header_code(15, 9)
     settings = HeaderSettings.uniform(CONTEXTS, 256, delta_t=4, bias=-3, table=CORRELATION)

@@ -75,7 +75,7 @@ class Build:
 
     @classmethod
     def reduced(cls):
-        return cls(8, 4, 255, 1, 0x11D, 1, 255, 247, 0, t_limit=4, ilv_limit=1, hdr_contexts=1,
+        return cls(8, 4, 63, 1, 0x11D, 1, 63, 55, 0, t_limit=4, ilv_limit=1, hdr_contexts=1,
                    hdr_bits=64)
 
     def __repr__(self):
