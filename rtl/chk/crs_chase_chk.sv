@@ -4,6 +4,7 @@ module crs_chase_chk
     parameter  int unsigned ETA_MAX    = 5,
     parameter  int unsigned FIFO_DEPTH = 32,
     parameter  int unsigned CONTEXTS   = 4,
+    parameter  int unsigned LANES      = 8,
     // candidate of crs_chase_lanes: ok, an 8-bit score, the pattern
     localparam int unsigned CandW      = 1 + 8 + ETA_MAX,
     localparam int unsigned FifoCountW = $clog2(FIFO_DEPTH) + 1,
@@ -248,13 +249,14 @@ module crs_chase_chk
   else $error("start row of a codeword carries no start mark");
 
   // solver lanes run in lockstep and every result has a reserved slot
+  // The lanes above LANES are tied off, so only the built ones are compared.
   lockstep_solvers :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (bm_valid == '0) || (bm_valid == '1));
+      (bm_valid[LANES-1:0] == '0) || (bm_valid[LANES-1:0] == '1));
 
   lockstep_lanes :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (lane_valid == '0) || (lane_valid == '1));
+      (lane_valid[LANES-1:0] == '0) || (lane_valid[LANES-1:0] == '1));
 
   slot_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reserved_q <= 2);
@@ -325,7 +327,8 @@ endmodule
 bind crs_chase crs_chase_chk #(
     .ETA_MAX   (ETA_MAX),
     .FIFO_DEPTH(FIFO_DEPTH),
-    .CONTEXTS  (CONTEXTS)
+    .CONTEXTS  (CONTEXTS),
+    .LANES     (LANES)
 ) u_crs_chase_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
