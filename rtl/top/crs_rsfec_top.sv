@@ -1,26 +1,28 @@
 module crs_rsfec_top
   import crs_pkg::*;
 #(
-    parameter  int unsigned GF_M         = 10,
-    parameter  int unsigned BEAT_SYMS    = 48,
-    parameter  int unsigned N_MAX        = 1023,
-    parameter  int unsigned ETA_MAX      = 5,
-    parameter  int unsigned GF_POLY      = 32'h409,
-    parameter  int unsigned FCR          = 1,
-    parameter  int unsigned RESET_N      = 544,
-    parameter  int unsigned RESET_K      = 514,
-    parameter  int unsigned RESET_TAG    = 0,
-    parameter  int unsigned CHASE_LANES  = 8,
-    parameter  int unsigned HDR_CONTEXTS = HDR_SEQ_MAX,
-    parameter  int unsigned HDR_ROWS     = HDR_ROWS_MAX,
-    parameter  int unsigned HDR_BITS     = HDR_BITS_MAX,
-    parameter  int unsigned T_LIMIT      = T_MAX,
-    parameter  int unsigned ILV_LIMIT    = ILV_MAX,
-    parameter  int unsigned CHIEN_REPLAY = HARD_LATENCY,
-    parameter  int unsigned CHIEN_TAGS   = 16,
-    parameter  int unsigned CHIEN_PICKS  = 2,
-    localparam int unsigned SymsW        = BEAT_SYMS * GF_M,
-    localparam int unsigned RxInW        = SymsW * (1 + REL_W)
+    parameter  int unsigned GF_M              = 10,
+    parameter  int unsigned BEAT_SYMS         = 48,
+    parameter  int unsigned N_MAX             = 1023,
+    parameter  int unsigned ETA_MAX           = 5,
+    parameter  int unsigned GF_POLY           = 32'h409,
+    parameter  int unsigned FCR               = 1,
+    parameter  int unsigned RESET_N           = 544,
+    parameter  int unsigned RESET_K           = 514,
+    parameter  int unsigned RESET_TAG         = 0,
+    parameter  int unsigned CHASE_LANES       = 8,
+    parameter  int unsigned HDR_CONTEXTS      = HDR_SEQ_MAX,
+    parameter  int unsigned HDR_ROWS          = HDR_ROWS_MAX,
+    parameter  int unsigned HDR_BITS          = HDR_BITS_MAX,
+    parameter  int unsigned T_LIMIT           = T_MAX,
+    parameter  int unsigned ILV_LIMIT         = ILV_MAX,
+    parameter  int unsigned CHIEN_REPLAY      = HARD_LATENCY,
+    parameter  int unsigned CHIEN_TAGS        = 16,
+    parameter  int unsigned CHIEN_PICKS       = 2,
+    parameter  int unsigned CHASE_QUEUE_DEPTH = 32,
+    parameter  int unsigned CHASE_CONTEXTS    = 4,
+    localparam int unsigned SymsW             = BEAT_SYMS * GF_M,
+    localparam int unsigned RxInW             = SymsW * (1 + REL_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -203,16 +205,15 @@ module crs_rsfec_top
   );
 
   // syndromes of payload codewords
-  logic                                  syn_sop;
-  logic                                  syn_eop;
-  logic                                  syn_abort;
-  crs_hard_ctx_t                         syn_in_ctx;
-  logic                                  syn_bm_valid_q;
-  logic          [    Par-1:0][GF_M-1:0] syn_bm_syn_q;
-  logic          [PAR_MAX-1:0][GF_M-1:0] syn_chase_syn_q;
-  crs_hard_ctx_t                         syn_out_ctx_q;
-  logic          [ SLOT_W-1:0]           syn_out_slot_q;
-  crs_hard_ctx_t                         syn_bm_ctx_q;
+  logic                                 syn_sop;
+  logic                                 syn_eop;
+  logic                                 syn_abort;
+  crs_hard_ctx_t                        syn_in_ctx;
+  logic                                 syn_bm_valid_q;
+  logic          [   Par-1:0][GF_M-1:0] syn_bm_syn_q;
+  crs_hard_ctx_t                        syn_out_ctx_q;
+  logic          [SLOT_W-1:0]           syn_out_slot_q;
+  crs_hard_ctx_t                        syn_bm_ctx_q;
 
   assign syn_sop = front_rx_marks_q.sop && (front_rx_marks_q.sop_kind == KIND_PAYLOAD);
   assign syn_eop = front_rx_marks_q.eop && (front_rx_marks_q.eop_kind == KIND_PAYLOAD);
@@ -249,8 +250,6 @@ module crs_rsfec_top
       .out_ctx_q  (syn_out_ctx_q),
       .out_slot_q (syn_out_slot_q)
   );
-
-  assign syn_chase_syn_q = (PAR_MAX * GF_M)'(syn_bm_syn_q);
 
   // each codeword of a block owns the entry after its predecessor's
   always_comb begin
@@ -438,12 +437,15 @@ module crs_rsfec_top
       .ETA_MAX(ETA_MAX),
       .GF_POLY(GF_POLY),
       .FCR(FCR),
-      .LANES(CHASE_LANES)
+      .LANES(CHASE_LANES),
+      .PAR(Par),
+      .FIFO_DEPTH(CHASE_QUEUE_DEPTH),
+      .CONTEXTS(CHASE_CONTEXTS)
   ) u_chase (
       .clk(clk),
       .rst_n(dp_rst_n),
       .syn_chase_valid_q(syn_bm_valid_q),
-      .syn_chase_syn_q(syn_chase_syn_q),
+      .syn_chase_syn_q(syn_bm_syn_q),
       .syn_chase_ctx_q(syn_bm_ctx_q),
       .lrs_chase_valid_q(lrs_chase_valid_q),
       .lrs_chase_list_q(lrs_chase_list_q),
