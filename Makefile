@@ -13,7 +13,7 @@ SMALL_PARAMS := GF_M=8 BEAT_SYMS=16 N_MAX=255 ETA_MAX=4 GF_POLY=285 FCR=1 RESET_
 # the gate-level build, as syn/config.mk gives it
 REDUCED_PARAMS := GF_M=8 BEAT_SYMS=4 N_MAX=63 ETA_MAX=1 GF_POLY=285 FCR=1 RESET_N=63 RESET_K=55 \
   CHASE_LANES=1 HDR_CONTEXTS=1 HDR_ROWS=24 HDR_BITS=64 T_LIMIT=4 ILV_LIMIT=1 CHIEN_REPLAY=64 CHIEN_TAGS=8 \
-  CHIEN_PICKS=1
+  CHIEN_PICKS=1 CHASE_QUEUE_DEPTH=16 CHASE_CONTEXTS=4
 
 LINT_STEPS := $(foreach tool,verilator slang,$(foreach build,large small reduced,lint-$(tool)-$(build)))
 # the lint and elab steps of every build, longest first

@@ -28,7 +28,7 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 # the reduced build, as syn/config.mk gives it to crs_rsfec_top
 REDUCED = dict(runner.SMALL, BEAT_SYMS=4, N_MAX=63, ETA_MAX=1, RESET_N=63, RESET_K=55, RESET_TAG=0,
                CHASE_LANES=1, HDR_CONTEXTS=1, HDR_ROWS=24, HDR_BITS=64, T_LIMIT=4, ILV_LIMIT=1,
-               CHIEN_REPLAY=64, CHIEN_TAGS=8, CHIEN_PICKS=1)
+               CHIEN_REPLAY=64, CHIEN_TAGS=8, CHIEN_PICKS=1, CHASE_QUEUE_DEPTH=16, CHASE_CONTEXTS=4)
 ENV = {"CRS_BUILD": "reduced", "COCOTB_REWRITE_ASSERTION_FILES": "top_*.py"}
 
 
