@@ -1219,10 +1219,14 @@ Gate-level checks
 The gate-level checks run on a reduced build of ``crs_rsfec_top``. The
 netlist of the small build (2,112,931 cells) needed more than 13 GB in
 Verilator and 15 GB in Icarus before the first simulated cycle (section Small
-netlist), and the sixteen header contexts and eight Chase solver lanes make up
-most of it. The reduced build is the small build with fewer of the repeated
-parts, set by top-level parameters whose defaults are the shipped values, so
-the shipped RTL and its tests do not change:
+netlist), so the reduced build takes less of every part whose size does not
+follow from the field alone: the beat, the code limit, the codeword length,
+the interleave depth, the Chase lanes and queue, the replay of the root
+search and the header contexts and banks. Every one of these is a top-level
+parameter whose default is the shipped value, so the shipped RTL and its
+tests do not change. The size limits of the interface specification (section
+Builds) make the register block refuse every profile and H bank that the
+reduced build cannot decode.
 
 .. list-table:: Reduced build
    :header-rows: 1
@@ -1230,15 +1234,33 @@ the shipped RTL and its tests do not change:
    * - Parameter
      - Small build
      - Reduced build
-   * - ``GF_M``, ``BEAT_SYMS``, ``N_MAX``, ``GF_POLY``, ``FCR``
-     - 8, 16, 255, 285, 1
+   * - ``GF_M``, ``GF_POLY``, ``FCR``
+     - 8, 285, 1
      - the same
+   * - ``BEAT_SYMS``
+     - 16
+     - 4
+   * - ``N_MAX``, ``RESET_N``, ``RESET_K``
+     - 255, 255, 223
+     - 63, 63, 55
    * - ``ETA_MAX``
+     - 4
+     - 1
+   * - ``T_LIMIT``
+     - 16
+     - 4
+   * - ``ILV_LIMIT``
      - 4
      - 1
    * - ``CHASE_LANES``
      - 8
      - 1
+   * - ``CHASE_QUEUE_DEPTH``, ``CHASE_CONTEXTS``
+     - 32, 4
+     - 16, 4
+   * - ``CHIEN_REPLAY``, ``CHIEN_TAGS``, ``CHIEN_PICKS``
+     - 168, 16, 2
+     - 64, 8, 1
    * - ``HDR_CONTEXTS``
      - 16
      - 1
@@ -1246,13 +1268,32 @@ the shipped RTL and its tests do not change:
      - 24, 384
      - 24, 64
 
-One lane is enough only when every Chase pattern has a lane of its own, which
-holds for ``ETA_MAX`` 1, and ``crs_chase_lanes`` stops elaboration otherwise.
-A sequence without a context is never searched, so a bank must ask for no
-more sequences than ``HDR_CONTEXTS``. H rows of 64 bits still hold the (15,9)
-header code over GF(2^4) (60 bits, 24 parity rows). A bank of the reduced
-build maps only the first two words of each row, and refuses a code longer
-than 64 bits or with more than 24 parity bits.
+The top derives the unit sizes from these. ``T_LIMIT`` sets ``PAR`` = 2t of
+``crs_syndrome``, ``crs_bm``, ``crs_chase`` and ``crs_encoder`` and
+``T_LIMIT`` of ``crs_chien_forney``. ``crs_bm`` runs its 2t iterations in as
+few stages of at most ``CW_MIN_CYCLES`` iterations as they fit, which is one
+stage of 8 at t = 4 and three of 11 at t = 16, and its error evaluator keeps t
+coefficients. Below t = 16 a stored word keeps t + ``ETA_MAX`` corrections
+(``CORR_LIMIT`` of ``crs_soft_queue`` and ``crs_rx_out``), which is the most a
+rescue changes, or more when a header mask of ``HDR_BITS`` bits needs them,
+so the reduced build keeps 5. ``ILV_LIMIT`` sets the lists of
+``crs_lrs_select`` (``SLOTS``), and ``HDR_CONTEXTS`` the sequences that a bank
+accepts (``HDR_SEQS`` of ``crs_regs``).
+
+The remaining parameters follow from the traffic that the reduced build
+accepts. One Chase lane is enough only when every pattern has a lane of its
+own, which holds for ``ETA_MAX`` 1, and ``crs_chase_lanes`` stops elaboration
+otherwise. A replay of 64 rows decodes a codeword whose last solver result
+comes at most 56 cycles after its start row. A codeword of 63 symbols spans at
+most 25 rows (16 beats, a split beat and 8 idle cycles), and its solver result
+comes 19 cycles after its end row (6 in ``crs_syndrome`` and 13 in
+``crs_bm``), so ``N_MAX`` 63 keeps 12 cycles of margin. Codewords end at least
+11 cycles apart and wait in the Chase queue from their syndromes to their hard
+result, which the replay delays by about 64 cycles, so about 7 of them wait in
+the 16 entries at most. The four Chase contexts keep the Chase guarantee of
+the interface specification. H rows of 64 bits still hold the (15,9) header
+code over GF(2^4) (60 bits, 24 parity rows), and a bank of the reduced build
+maps only the first two words of each row.
 
 The netlist is built bottom up like the large block. ``make gates-netlist``
 calls ``make -C syn gates-synth``, which synthesizes every unit of
@@ -1261,12 +1302,11 @@ calls ``make -C syn gates-synth``, which synthesizes every unit of
 twelve units as black boxes. ``BUILD=reduced`` selects the overrides
 ``REDUCED_PARAMS_<top>`` of ``syn/config.mk`` and the flow variant
 ``<top>_reduced``. The overrides follow from the top's reduced parameters as
-the large ones do, and ``PAR`` 32, ``STAGES`` 3, ``ITER_PER_STAGE`` 11,
-``CTX_W`` 61 and ``LATENCY`` 1012 are the same in every build. ``crs_regs``
-is given its reset profile as the packed number 17005823 (n 255, k 223, t 16,
-every other field 0), because the flow passes each override as one key and
-one value. The timing runs are skipped in the small and reduced builds, since
-their netlists only feed simulation (``TIMING=1`` runs them).
+the large ones do, and ``CTX_W`` 61 and ``LATENCY`` 1012 are the same in every
+build. ``crs_regs`` is given its reset profile as a packed number (4250687 for
+n 63, k 55, t 4, every other field 0), because the flow passes each override
+as one key and one value. The timing runs are skipped in the small and reduced
+builds, since their netlists only feed simulation (``TIMING=1`` runs them).
 ``make -C syn gates-synth GATES_BUILD=small`` still builds the small netlist.
 
 ``syn/gates_join.py`` writes the glue and the fourteen unit netlists to
@@ -1277,8 +1317,8 @@ then drops them. It fails on a difference, on an override that the instance
 does not set, on a module defined in two netlists and on an instance of a
 module that no netlist defines, and then leaves no netlist behind. It also puts
 every bit of a long port connection on its own line, because Verilator
-refuses a line of more than 40,000 tokens and the H-bank rows alone are
-18,432 bits.
+refuses a line of more than 40,000 tokens and the H-bank rows of the small
+build alone are 18,432 bits.
 
 .. list-table::
    :header-rows: 1
@@ -1296,14 +1336,13 @@ refuses a line of more than 40,000 tokens and the H-bank rows alone are
    * - ``make gates-test``
      - Verilator 5.052
      - the ``reduced_run`` case of ``dv/tests/top_gates.py`` on the netlist:
-       payload codewords with 0 to t errors (t = 4, n = 176), one codeword
-       with t + 1 errors that the one-symbol Chase pattern rescues, and one
-       header word of the (15,9) code that the search corrects with one
-       sequence, checked by the top-level scoreboard against the model and
-       for the rescue and the header also on their own. ``python
+       payload codewords with 0 to t errors (t = 4, n = ``N_MAX`` = 63), one
+       codeword with t + 1 errors that the one-symbol Chase pattern rescues,
+       and one header word of the (15,9) code that the search corrects with
+       one sequence, checked by the top-level scoreboard against the model
+       and for the rescue and the header also on their own. ``python
        dv/gates/run_top.py --rtl`` runs the same case on the RTL of the
-       reduced build, without the bound checkers, whose ports are sized for
-       the shipped H bank.
+       reduced build with the bound checkers.
    * - ``make gates``
      - both
      - both of the above
@@ -1323,17 +1362,16 @@ without a reset.
 Reduced netlist
 ~~~~~~~~~~~~~~~
 
-Every unit of the reduced build was synthesized on commit 236835d, up to four
-runs at a time, and joined without a duplicate module or a parameter
-difference (15 modules, parameters checked on 14 black-box instances). The
-runs were started as ``gates-synth`` and, to start the two longest units
-earlier, as ``unit-crs_chase``, ``unit-crs_hdr_dec`` and the remaining units
-in separate queues, followed by ``make -C syn gates-join``, so
-``gates-synth`` has not been run in one piece. Run time and peak memory are
-those of the flow's synthesis step on the shared machine (load 28 to 36 on
-8 cores).
+``make gates-netlist`` built the netlist in one piece on commit 74a6a97, in
+11 minutes with at most 0.4 GB, and joined it without a duplicate module or a
+parameter difference (15 modules from 15 netlists, parameters checked on 14
+unit instances). The joined file is 41 MB. Cell counts are those of the flow's
+``synth_stat.txt`` of each unit, and run time and peak memory those of its
+synthesis step (``1_2_yosys``), one unit at a time on the shared machine.
+``syn/summary.sh`` reports every unit of the reduced build as failed, because
+it reads the timing summary that the reduced build skips.
 
-.. list-table:: Reduced build netlists (``make -C syn gates-synth``)
+.. list-table:: Reduced build netlists (``make gates-netlist``)
    :header-rows: 1
 
    * - Module
@@ -1341,89 +1379,86 @@ those of the flow's synthesis step on the shared machine (load 28 to 36 on
      - Run time (min)
      - Peak memory (MB)
    * - ``crs_regs``
-     - 59,743
-     - 34.0
-     - 451
+     - 28,491
+     - 1.1
+     - 272
    * - ``crs_rx_front``
-     - 9,005
-     - 0.9
-     - 173
+     - 3,794
+     - 0.1
+     - 163
    * - ``crs_syndrome``
-     - 33,058
-     - 14.7
-     - 233
+     - 17,484
+     - 0.4
+     - 178
    * - ``crs_bm``
-     - 69,822
-     - 21.0
-     - 305
+     - 7,112
+     - 0.2
+     - 167
    * - ``crs_chien_forney``
-     - 108,154
-     - 34.7
-     - 481
+     - 42,260
+     - 1.2
+     - 251
    * - ``crs_delay_buffer``
-     - 4,865 and 6 macros
-     - 0.6
-     - 166
+     - 2,172, 4 of them macros
+     - 0.1
+     - 160
    * - ``crs_soft_queue``
-     - 38,196 and 2 macros
-     - 9.1
-     - 240
+     - 31,678, 2 of them macros
+     - 0.9
+     - 324
    * - ``crs_lrs_select``
-     - 10,186
-     - 3.9
-     - 185
+     - 4,699
+     - 0.1
+     - 167
    * - ``crs_chase`` without its lane
-     - 133,078
-     - 35.3
-     - 531
-   * - ``crs_chase_lane`` (one instance)
-     - 5,281
-     - 3.9
-     - 184
+     - 56,713
+     - 1.7
+     - 277
+   * - ``crs_chase_lane``
+     - 937
+     - 0.1
+     - 160
    * - ``crs_hdr_dec`` without its context
-     - 155,254
-     - 46.3
-     - 1,337
-   * - ``crs_hdr_ctx`` (one instance)
-     - 18,305
-     - 5.3
-     - 179
+     - 24,155
+     - 0.8
+     - 271
+   * - ``crs_hdr_ctx``
+     - 19,260
+     - 0.6
+     - 176
    * - ``crs_rx_out``
-     - 23,262
-     - 9.6
-     - 227
+     - 22,423
+     - 0.6
+     - 210
    * - ``crs_encoder``
-     - 63,141 and 2 macros
-     - 20.5
-     - 312
+     - 45,206, 1 of them a macro
+     - 1.4
+     - 238
    * - ``crs_rsfec_top`` glue
-     - 30
-     - 0.3
-     - 161
+     - 50
+     - 0.0
+     - 157
 
-The reduced block has 731,380 cells, 72,984 of them flops, and 10 macros,
-which is about 35 % of the small build and more than twice the 300,000 cells
-aimed at. The Chase engine without its lanes and the header decoder without
-its contexts are the largest units. Their remaining logic (the Chase rows,
-check, Forney and winner stages, and the decoder's check, ranking,
-permutation and result stages) is sized by the beat, the code limits and the
-package's header limits, which no top-level parameter reduces, and
-``crs_chien_forney``, ``crs_bm`` and ``crs_encoder`` are at the size of the
-small build. The joined file is 98 MB.
+The reduced block has 306,434 cells, 38,342 of them flops and 7 macros, with
+one instance of the lane and of the context. This is 15 % of the small build
+and close to the 300,000 cells aimed at. The largest units are the Chase
+engine (its check keeps 32 links and its four contexts their confidence
+stores), ``crs_encoder`` (its solver keeps the cycles and lanes of 32 parity
+symbols, and its syndromes, solver terms and parity sets are kept for four
+codeword slots), ``crs_chien_forney`` (the contexts of eight codewords in
+flight, the 64-row replay ring and the inverter), ``crs_soft_queue`` (the
+state of 256 entries in flops) and ``crs_regs`` (two banks of 24 rows of 64
+bits in flops and the bank check). Interleave slots in ``crs_encoder``,
+``crs_syndrome`` and ``crs_rx_out`` and a shorter queue in
+``crs_soft_queue`` would shrink them further, and so would a smaller field:
+the reduced case also passes on the RTL at ``GF_M`` 6 (``GF_POLY`` 67), where
+every symbol, product and locator term is narrower.
 
-Commit 236835d predates symbol interleaving, and the reduced netlist has not
-been rebuilt since. A smaller reduced build was synthesized on the
-interleaving RTL as a second attempt at the size: 4 symbols a beat, 8 parity
-symbols on the hard path (t up to 4) and otherwise as above. It came to
-927,499 cells, 101,865 of them flops, and 7 macros, because the state of the
-four codeword slots of interleaving does not shrink with the beat. Its
-largest units were ``crs_chase`` without its lane (198,846 cells),
-``crs_chien_forney`` (186,113), ``crs_encoder`` (155,912), ``crs_hdr_dec``
-without its context (154,380), ``crs_regs`` (59,884) and ``crs_rx_out``
-(59,827), and its synthesis took 96 minutes with at most 1.3 GB a unit. The
-build was not adopted. Its reset check was stopped while Icarus compiled the
-netlist at 8.8 GB, and its top-level case was not run, because the layout
-runs left too little free memory.
+The reduced builds before this one had 731,380 cells (on RTL before symbol
+interleaving, with 16 symbols a beat and t up to 16) and 927,499 cells (at 4
+symbols a beat and 8 parity symbols on the hard path only), because the
+Chase engine, the root search and the header decoder kept stages sized by
+the package's limits.
 
 Small netlist (earlier runs)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
