@@ -1450,9 +1450,14 @@ flight, the 64-row replay ring and the inverter), ``crs_soft_queue`` (the
 state of 256 entries in flops) and ``crs_regs`` (two banks of 24 rows of 64
 bits in flops and the bank check). Interleave slots in ``crs_encoder``,
 ``crs_syndrome`` and ``crs_rx_out`` and a shorter queue in
-``crs_soft_queue`` would shrink them further, and so would a smaller field:
-the reduced case also passes on the RTL at ``GF_M`` 6 (``GF_POLY`` 67), where
-every symbol, product and locator term is narrower.
+``crs_soft_queue`` would shrink them further, and so would a smaller field.
+The reduced case also passes on the RTL at ``GF_M`` 6 (``GF_POLY`` 67, with
+the model's reduced build changed to match), and there ``crs_chase``,
+``crs_encoder``, ``crs_chien_forney``, ``crs_syndrome``, ``crs_rx_out`` and
+``crs_bm`` map to 149,055 cells instead of 191,198 (``make -C syn
+BUILD=reduced unit-<unit>`` with those two overrides in a separate
+``WORK_HOME``). That build is not adopted, because it leaves the field of the
+small build.
 
 The reduced builds before this one had 731,380 cells (on RTL before symbol
 interleaving, with 16 symbols a beat and t up to 16) and 927,499 cells (at 4
@@ -1562,45 +1567,50 @@ and the joined file is 157 MB.
 Simulation runs
 ~~~~~~~~~~~~~~~
 
-The checks on the reduced netlist ran on the shared machine beside two layout
-runs and other builds. Run time is wall time and memory the peak resident
-size, both from ``/usr/bin/time``.
+Run time is wall time and memory the peak resident size, both from
+``/usr/bin/time``. The reduced case passes on the RTL of the reduced build
+with every bound checker, and the shipped top-level tests pass on the same
+commit.
 
-.. list-table:: Checks on the reduced netlist
+.. list-table:: Checks of the reduced build
    :header-rows: 1
 
-   * - Target
-     - Cell models
+   * - Command
      - Result
      - Run time
      - Peak memory
-   * - ``make gates-reset``
-     - platform RVT
-     - passes: after both resets every control output is known in all 256
-       watched cycles (``s_axis_rx_tready`` 1, ``m_axis_rx_tvalid`` 0,
-       ``s_axis_tx_tready`` 1, ``m_axis_tx_tvalid`` 0, ``apb_pready`` 1,
-       ``apb_pslverr`` 0, ``irq`` 0)
-     - 19.5 min (14.5 compiling, 5 simulating)
-     - 7.5 GB (compilation)
-   * - ``make gates-test``
-     - platform RVT
-     - no result: stopped twice in verilation by the out-of-memory killer
-       while the delay buffer's detailed routing held 11 GB, first with every
-       signal public (17 minutes, 7.1 GB), then with only the ports public
-       (1.5 minutes, 4.5 GB)
-     - not finished
-     - more than 7.1 GB
-   * - ``python dv/gates/run_top.py --rtl`` (the same case on the reduced
-       RTL)
-     - none
+   * - ``python dv/gates/run_top.py --rtl``
      - passes: 10 payload codewords with corrections, the rescue and the
        header (decoded by the search) equal to the model
-     - 20 min, nearly all of it building the bench
-     - not measured
+     - 0.7 min, with the bench already built
+     - 0.4 GB
+   * - ``make gates-reset``
+     - not run on the current netlist, because the machine had 9 to 11 GB
+       available beside two layout runs, below the 12 GB that the run is
+       allowed to start with
+     - not run
+     - not run
+   * - ``make gates-test``
+     - not run on the current netlist, for the same reason
+     - not run
+     - not run
+   * - ``pytest -n 2 dv/tests``
+     - the 79 shipped top-level tests pass
+     - 13.1 min
+     - 1.7 GB
+   * - ``make lint-elab JOBS=1``
+     - passes, with the reduced build's three steps (``elab-reduced`` 15 s,
+       ``lint-verilator-reduced`` 4 s, ``lint-slang-reduced`` 2 s)
+     - 5.8 min
+     - 5.5 GB
 
-Icarus reports ``sorry`` for the conditional edge paths of the flop models'
-specify blocks, which it ignores, and pads the bench's wide ports to the
-reduced build's widths.
+The earlier reduced netlist of 731,380 cells left reset from X in Icarus with
+every control output known (``make gates-reset``, 19.5 minutes, 7.5 GB), and
+its top-level case was stopped twice by the out-of-memory killer while
+Verilator built it (7.1 GB with every signal public, 4.5 GB with only the
+ports public). Icarus reports ``sorry`` for the conditional edge paths of the
+flop models' specify blocks, which it ignores, and pads the bench's wide ports
+to the reduced build's widths.
 
 Small netlist runs
 ^^^^^^^^^^^^^^^^^^
