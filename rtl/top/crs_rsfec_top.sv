@@ -65,9 +65,9 @@ module crs_rsfec_top
   localparam int unsigned BmStages = (Par + CW_MIN_CYCLES - 1) / CW_MIN_CYCLES;
   localparam int unsigned BmIters = (Par + BmStages - 1) / BmStages;
 
-  // A stored word keeps the corrections of a rescue (t flips at most, plus the
-  // LRS) and the header masks that share its bits. Below T_MAX both are cut to
-  // what the build can produce.
+  // A stored word keeps the corrections of a rescue (the t of its decode and the
+  // flipped LRS) and the header masks that share its bits. Below T_MAX both are
+  // cut to what the build can produce.
   localparam int unsigned CorrW = $bits(crs_corr_t);
   localparam int unsigned MaskCorrs = (HDR_BITS + CorrW - 1) / CorrW;
   localparam int unsigned CorrLimit = (T_LIMIT == T_MAX) ? CORR_MAX :
