@@ -34,7 +34,7 @@ module crs_bm
   localparam int unsigned LenMax = (1 << T_W) - 1;
 
   // Omega = S * Lambda mod x^(2t), Horner over S with MacTerms products per coefficient
-  localparam int unsigned OmegaLen = T_MAX;
+  localparam int unsigned OmegaLen = TCap;
   localparam int unsigned MacTerms = mac_terms();
   localparam int unsigned MacCycles = (OmegaLen + MacTerms - 1) / MacTerms;
   localparam int unsigned MacLen = MacCycles * MacTerms;
@@ -284,6 +284,7 @@ module crs_bm
       for (int unsigned coef = 0; coef <= T_MAX; coef++) begin
         out_lambda_q[coef] <= mac_lambda[coef];
       end
+      out_omega_q <= '0;
       for (int unsigned coef = 0; coef < OmegaLen; coef++) begin
         out_omega_q[coef] <= ((T_W + 1)'(coef) < {mac_t, 1'b0}) ? mac_acc_next[coef] : '0;
       end

@@ -1,21 +1,28 @@
 module crs_rsfec_top
   import crs_pkg::*;
 #(
-    parameter  int unsigned GF_M         = 10,
-    parameter  int unsigned BEAT_SYMS    = 48,
-    parameter  int unsigned N_MAX        = 1023,
-    parameter  int unsigned ETA_MAX      = 5,
-    parameter  int unsigned GF_POLY      = 32'h409,
-    parameter  int unsigned FCR          = 1,
-    parameter  int unsigned RESET_N      = 544,
-    parameter  int unsigned RESET_K      = 514,
-    parameter  int unsigned RESET_TAG    = 0,
-    parameter  int unsigned CHASE_LANES  = 8,
-    parameter  int unsigned HDR_CONTEXTS = HDR_SEQ_MAX,
-    parameter  int unsigned HDR_ROWS     = HDR_ROWS_MAX,
-    parameter  int unsigned HDR_BITS     = HDR_BITS_MAX,
-    localparam int unsigned SymsW        = BEAT_SYMS * GF_M,
-    localparam int unsigned RxInW        = SymsW * (1 + REL_W)
+    parameter  int unsigned GF_M              = 10,
+    parameter  int unsigned BEAT_SYMS         = 48,
+    parameter  int unsigned N_MAX             = 1023,
+    parameter  int unsigned ETA_MAX           = 5,
+    parameter  int unsigned GF_POLY           = 32'h409,
+    parameter  int unsigned FCR               = 1,
+    parameter  int unsigned RESET_N           = 544,
+    parameter  int unsigned RESET_K           = 514,
+    parameter  int unsigned RESET_TAG         = 0,
+    parameter  int unsigned CHASE_LANES       = 8,
+    parameter  int unsigned HDR_CONTEXTS      = HDR_SEQ_MAX,
+    parameter  int unsigned HDR_ROWS          = HDR_ROWS_MAX,
+    parameter  int unsigned HDR_BITS          = HDR_BITS_MAX,
+    parameter  int unsigned T_LIMIT           = T_MAX,
+    parameter  int unsigned ILV_LIMIT         = ILV_MAX,
+    parameter  int unsigned CHIEN_REPLAY      = HARD_LATENCY,
+    parameter  int unsigned CHIEN_TAGS        = 16,
+    parameter  int unsigned CHIEN_PICKS       = 2,
+    parameter  int unsigned CHASE_QUEUE_DEPTH = 32,
+    parameter  int unsigned CHASE_CONTEXTS    = 4,
+    localparam int unsigned SymsW             = BEAT_SYMS * GF_M,
+    localparam int unsigned RxInW             = SymsW * (1 + REL_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,6 +59,23 @@ module crs_rsfec_top
 
     output logic irq
 );
+
+  // hard path sized by the code limit
+  localparam int unsigned Par = 2 * T_LIMIT;
+  localparam int unsigned BmStages = (Par + CW_MIN_CYCLES - 1) / CW_MIN_CYCLES;
+  localparam int unsigned BmIters = (Par + BmStages - 1) / BmStages;
+
+  // A stored word keeps the corrections of a rescue (the t of its decode and the
+  // flipped LRS) and the header masks that share its bits. Below T_MAX both are
+  // cut to what the build can produce.
+  localparam int unsigned CorrW = $bits(crs_corr_t);
+  localparam int unsigned MaskCorrs = (HDR_BITS + CorrW - 1) / CorrW;
+  localparam int unsigned CorrLimit = (T_LIMIT == T_MAX) ? CORR_MAX :
+      ((T_LIMIT + ETA_MAX > MaskCorrs) ? T_LIMIT + ETA_MAX : MaskCorrs);
+
+  if (T_LIMIT < 1 || T_LIMIT > T_MAX || (RESET_N - RESET_K) / 2 > T_LIMIT) begin : g_limit_check
+    $error("crs_rsfec_top: T_LIMIT must lie between 1 and T_MAX and cover the reset profile");
+  end
 
   localparam crs_profile_t ResetProfile = '{
       ilv: '0,
@@ -109,6 +133,9 @@ module crs_rsfec_top
       .GF_M         (GF_M),
       .HDR_ROWS     (HDR_ROWS),
       .HDR_BITS     (HDR_BITS),
+      .HDR_SEQS     (HDR_CONTEXTS),
+      .T_LIMIT      (T_LIMIT),
+      .ILV_LIMIT    (ILV_LIMIT),
       .RESET_PROFILE(ResetProfile)
   ) u_regs (
       .clk                     (clk),
@@ -178,15 +205,15 @@ module crs_rsfec_top
   );
 
   // syndromes of payload codewords
-  logic                                  syn_sop;
-  logic                                  syn_eop;
-  logic                                  syn_abort;
-  crs_hard_ctx_t                         syn_in_ctx;
-  logic                                  syn_bm_valid_q;
-  logic          [PAR_MAX-1:0][GF_M-1:0] syn_bm_syn_q;
-  crs_hard_ctx_t                         syn_out_ctx_q;
-  logic          [ SLOT_W-1:0]           syn_out_slot_q;
-  crs_hard_ctx_t                         syn_bm_ctx_q;
+  logic                                 syn_sop;
+  logic                                 syn_eop;
+  logic                                 syn_abort;
+  crs_hard_ctx_t                        syn_in_ctx;
+  logic                                 syn_bm_valid_q;
+  logic          [   Par-1:0][GF_M-1:0] syn_bm_syn_q;
+  crs_hard_ctx_t                        syn_out_ctx_q;
+  logic          [SLOT_W-1:0]           syn_out_slot_q;
+  crs_hard_ctx_t                        syn_bm_ctx_q;
 
   assign syn_sop = front_rx_marks_q.sop && (front_rx_marks_q.sop_kind == KIND_PAYLOAD);
   assign syn_eop = front_rx_marks_q.eop && (front_rx_marks_q.eop_kind == KIND_PAYLOAD);
@@ -201,7 +228,7 @@ module crs_rsfec_top
   crs_syndrome #(
       .GF_M     (GF_M),
       .BEAT_SYMS(BEAT_SYMS),
-      .PAR      (PAR_MAX),
+      .PAR      (Par),
       .GF_POLY  (GF_POLY),
       .FCR      (FCR),
       .CTX_W    ($bits(crs_hard_ctx_t)),
@@ -241,9 +268,9 @@ module crs_rsfec_top
   crs_bm #(
       .GF_M          (GF_M),
       .GF_POLY       (GF_POLY),
-      .PAR           (PAR_MAX),
-      .STAGES        (3),
-      .ITER_PER_STAGE(CW_MIN_CYCLES),
+      .PAR           (Par),
+      .STAGES        (BmStages),
+      .ITER_PER_STAGE(BmIters),
       .CTX_W         ($bits(crs_hard_ctx_t))
   ) u_rx_bm (
       .clk         (clk),
@@ -265,11 +292,15 @@ module crs_rsfec_top
   crs_desc_t              chien_queue_wr_desc_q;
 
   crs_chien_forney #(
-      .GF_M     (GF_M),
-      .BEAT_SYMS(BEAT_SYMS),
-      .N_MAX    (N_MAX),
-      .GF_POLY  (GF_POLY),
-      .FCR      (FCR)
+      .GF_M          (GF_M),
+      .BEAT_SYMS     (BEAT_SYMS),
+      .N_MAX         (N_MAX),
+      .GF_POLY       (GF_POLY),
+      .FCR           (FCR),
+      .T_LIMIT       (T_LIMIT),
+      .REPLAY_LATENCY(CHIEN_REPLAY),
+      .TAGS          (CHIEN_TAGS),
+      .PICKS         (CHIEN_PICKS)
   ) u_rx_chien_forney (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
@@ -345,7 +376,9 @@ module crs_rsfec_top
   logic                               queue_hdr_merge_ack_q;
   logic                               queue_hdr_merge_drop_q;
 
-  crs_soft_queue u_soft_queue (
+  crs_soft_queue #(
+      .CORR_LIMIT(CorrLimit)
+  ) u_soft_queue (
       .clk                      (clk),
       .rst_n                    (dp_rst_n),
       .front_queue_marks_q      (front_rx_marks_q),
@@ -383,7 +416,8 @@ module crs_rsfec_top
   crs_lrs_select #(
       .GF_M(GF_M),
       .BEAT_SYMS(BEAT_SYMS),
-      .ETA_MAX(ETA_MAX)
+      .ETA_MAX(ETA_MAX),
+      .SLOTS(ILV_LIMIT)
   ) u_lrs_select (
       .clk(clk),
       .rst_n(dp_rst_n),
@@ -403,7 +437,10 @@ module crs_rsfec_top
       .ETA_MAX(ETA_MAX),
       .GF_POLY(GF_POLY),
       .FCR(FCR),
-      .LANES(CHASE_LANES)
+      .LANES(CHASE_LANES),
+      .PAR(Par),
+      .FIFO_DEPTH(CHASE_QUEUE_DEPTH),
+      .CONTEXTS(CHASE_CONTEXTS)
   ) u_chase (
       .clk(clk),
       .rst_n(dp_rst_n),
@@ -457,8 +494,9 @@ module crs_rsfec_top
 
   // output patch and status
   crs_rx_out #(
-      .GF_M     (GF_M),
-      .BEAT_SYMS(BEAT_SYMS)
+      .GF_M      (GF_M),
+      .BEAT_SYMS (BEAT_SYMS),
+      .CORR_LIMIT(CorrLimit)
   ) u_rx_out (
       .clk                      (clk),
       .rst_n                    (dp_rst_n),
@@ -487,7 +525,8 @@ module crs_rsfec_top
       .BEAT_SYMS(BEAT_SYMS),
       .N_MAX    (N_MAX),
       .GF_POLY  (GF_POLY),
-      .FCR      (FCR)
+      .FCR      (FCR),
+      .PAR      (Par)
   ) u_encoder (
       .clk               (clk),
       .rst_n             (dp_rst_n),
