@@ -24,6 +24,11 @@ SIM_SEED = os.environ.get("CRS_SIM_SEED")
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
 
+# The reduced build of the gate-level checks and the size-limit tests, which must match
+# REDUCED_PARAMS_crs_rsfec_top in syn/config.mk. Its reset profile keeps t within T_LIMIT.
+REDUCED = dict(SMALL, ETA_MAX=1, RESET_N=255, RESET_K=239, RESET_TAG=0, CHASE_LANES=1,
+               T_LIMIT=8, ILV_LIMIT=2, HDR_CONTEXTS=1, HDR_ROWS=24, HDR_BITS=64)
+
 # The top-level tests drive and watch the ports only, so nothing below them is made public.
 # Their C++ builds faster at -O1 than at the default -Os and runs no slower.
 TOP_OPTIONS = dict(public="ports", opt_fast="-O1")

@@ -25,9 +25,7 @@ from common import runner  # noqa: E402
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 
-# the reduced build, as syn/config.mk gives it to crs_rsfec_top
-REDUCED = dict(runner.SMALL, ETA_MAX=1, RESET_N=255, RESET_K=223, RESET_TAG=0, CHASE_LANES=1,
-               HDR_CONTEXTS=1, HDR_ROWS=24, HDR_BITS=64)
+REDUCED = runner.REDUCED
 ENV = {"CRS_BUILD": "reduced", "COCOTB_REWRITE_ASSERTION_FILES": "top_*.py"}
 
 

@@ -13,7 +13,10 @@ from .env import Bench, build_kind
 
 
 def load_build():
-    return {"large": Build.large, "reduced": Build.reduced}.get(build_kind(), Build.small)()
+    if build_kind() == "reduced":
+        from common.runner import REDUCED
+        return Build.from_parameters(REDUCED)
+    return {"large": Build.large}.get(build_kind(), Build.small)()
 
 
 async def setup(dut, seed, max_cycles, galois_checks=True):

@@ -7,6 +7,10 @@ from .profile import Profile
 
 PAR_MAX = 32
 T_MAX = PAR_MAX // 2
+ILV_DEPTH_MAX = 4
+CONTEXTS_MAX = 16
+ROWS_MAX = 24
+BITS_MAX = 384
 CW_GAP_MAX = 8
 CW_MIN_CYCLES = 11
 LATENCY = 1024
@@ -16,20 +20,36 @@ class Build:
     """Elaboration parameters of one build, with the field tables the model works from."""
 
     def __init__(self, gf_m, beat_syms, n_max, eta_max, gf_poly, fcr, reset_n=None, reset_k=None,
-                 reset_tag=0):
+                 reset_tag=0, t_limit=T_MAX, ilv_limit=ILV_DEPTH_MAX, hdr_contexts=CONTEXTS_MAX,
+                 hdr_rows=ROWS_MAX, hdr_bits=BITS_MAX):
         self.m = gf_m
         self.w = beat_syms
         self.n_max = n_max
         self.eta_max = eta_max
         self.poly = gf_poly
         self.fcr = fcr
-        self.par_max = PAR_MAX
         self.order = 1 << gf_m
+
+        # size limits
+        if not 1 <= t_limit <= T_MAX or ilv_limit not in (1, 2, 4):
+            raise ValueError(f"T_LIMIT {t_limit} or ILV_LIMIT {ilv_limit} out of range")
+        if not 1 <= hdr_contexts <= CONTEXTS_MAX or not 1 <= hdr_rows <= ROWS_MAX:
+            raise ValueError(f"HDR_CONTEXTS {hdr_contexts} or HDR_ROWS {hdr_rows} out of range")
+        if hdr_bits % 32 or not 32 <= hdr_bits <= BITS_MAX:
+            raise ValueError(f"HDR_BITS {hdr_bits} is not a multiple of 32 up to {BITS_MAX}")
+        self.t_limit = t_limit
+        self.ilv_limit = ilv_limit
+        self.hdr_contexts = hdr_contexts
+        self.hdr_rows = hdr_rows
+        self.hdr_bits = hdr_bits
+        self.par_max = 2 * t_limit
 
         # top-level defaults are 544/514, which do not fit a small field
         if reset_n is None:
-            reset_n, reset_k = (544, 514) if n_max >= 544 else (n_max, n_max - PAR_MAX)
+            reset_n, reset_k = (544, 514) if n_max >= 544 else (n_max, n_max - self.par_max)
         self.reset_profile = Profile(reset_n, reset_k, (reset_n - reset_k) // 2, tag=reset_tag)
+        if self.reset_profile.t > t_limit:
+            raise ValueError(f"reset profile t = {self.reset_profile.t} is above T_LIMIT {t_limit}")
 
         # log and antilog tables, antilog doubled to skip a modulo
         period = self.order - 1
@@ -66,12 +86,22 @@ class Build:
         return cls(8, 16, 255, 4, 0x11D, 1, 255, 223, 0)
 
     @classmethod
-    def reduced(cls):
-        return cls(8, 16, 255, 1, 0x11D, 1, 255, 223, 0)
+    def from_parameters(cls, parameters):
+        """A build from the parameters of crs_rsfec_top, missing ones at their defaults."""
+        names = dict(GF_M="gf_m", BEAT_SYMS="beat_syms", N_MAX="n_max", ETA_MAX="eta_max",
+                     GF_POLY="gf_poly", FCR="fcr", RESET_N="reset_n", RESET_K="reset_k",
+                     RESET_TAG="reset_tag", T_LIMIT="t_limit", ILV_LIMIT="ilv_limit",
+                     HDR_CONTEXTS="hdr_contexts", HDR_ROWS="hdr_rows", HDR_BITS="hdr_bits")
+        defaults = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1,
+                        RESET_N=544, RESET_K=514)
+        values = dict(defaults, **parameters)
+        return cls(**{names[name]: value for name, value in values.items() if name in names})
 
     def __repr__(self):
         return (f"Build(m={self.m}, w={self.w}, n_max={self.n_max}, eta_max={self.eta_max}, "
-                f"poly=0x{self.poly:x}, fcr={self.fcr})")
+                f"poly=0x{self.poly:x}, fcr={self.fcr}, t_limit={self.t_limit}, "
+                f"ilv_limit={self.ilv_limit}, hdr_contexts={self.hdr_contexts}, "
+                f"hdr_rows={self.hdr_rows}, hdr_bits={self.hdr_bits})")
 
     # scalar arithmetic
     def mul(self, a, b):

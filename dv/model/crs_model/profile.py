@@ -28,11 +28,12 @@ class Profile:
 
     def check(self, build):
         """Commit rules. No H bank is valid in this release, so any bank is refused."""
-        return (1 <= self.t <= 16
+        return (1 <= self.t <= build.t_limit
                 and self.n - self.k == 2 * self.t
                 and 11 * build.w <= self.n <= build.n_max
                 and self.eta <= build.eta_max
                 and self.ilv <= ILV_MAX
+                and self.depth <= build.ilv_limit
                 and self.span <= BLOCK_BEATS_MAX * build.w
                 and self.hbank == HBANK_NONE)
 

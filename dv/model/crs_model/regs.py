@@ -1,6 +1,5 @@
 from dataclasses import replace
 
-from .build import PAR_MAX
 from .profile import HBANK_NONE, Profile
 from .rx_header import BANKS, CTRL, WINDOW, BankRegisters, offset_in_map
 from .tuser import SLOTS, slot_field
@@ -71,7 +70,7 @@ class RegModel:
     def __init__(self, build):
         self.build = build
         self._models = {}
-        self.banks = [BankRegisters() for _ in range(BANKS)]
+        self.banks = [BankRegisters(build.hdr_contexts) for _ in range(BANKS)]
         self.reset()
 
     def reset(self, datapath=True, edge=None):
@@ -153,14 +152,14 @@ class RegModel:
         bank = self._bank_of(addr)
         if bank is not None:
             offset = addr - HBANK_BASE[bank]
-            return (self.banks[bank].read(offset), False) if offset_in_map(offset) else (0, True)
+            return (self.banks[bank].read(offset), False) if offset_in_map(offset, self.build) else (0, True)
         if addr not in REGISTERS:
             return 0, True
         build = self.build
         if addr == ID:
             return 0xC5EC << 16 | (build.m & 0xFF) << 8 | (build.w & 0xFF), False
         if addr == BUILD:
-            return (build.n_max & 0x3FF) | (build.eta_max & 0x7) << 12 | (PAR_MAX & 0x3F) << 16, False
+            return (build.n_max & 0x3FF) | (build.eta_max & 0x7) << 12 | (build.par_max & 0x3F) << 16, False
         if addr == PROF_NK:
             return self.prof_nk, False
         if addr == PROF_CTL:
@@ -261,7 +260,7 @@ class RegModel:
 
     def _bank_write(self, index, offset, data, mask, edge):
         bank = self.banks[index]
-        if not offset_in_map(offset):
+        if not offset_in_map(offset, self.build):
             return True
         if self.bank_in_use(index, edge):
             return True
@@ -277,7 +276,7 @@ class RegModel:
                 bank.valid = False
                 self._announce(index, edge)
             return False
-        if bank.descriptor().check():
+        if bank.descriptor().check(self.build):
             return True
         if not bank.valid:
             bank.valid = True

@@ -55,11 +55,13 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
-def offset_in_map(offset):
+def offset_in_map(offset, build=None):
+    """H_ROW words beyond the build's HDR_ROWS and HDR_BITS are outside the map."""
+    rows, words = (ROWS, ROW_WORDS) if build is None else (build.hdr_rows, build.hdr_bits // 32)
     if offset & 3:
         return False
     if offset < ROWS * ROW_STRIDE:
-        return offset % ROW_STRIDE < ROW_WORDS * 4
+        return offset // ROW_STRIDE < rows and offset % ROW_STRIDE < words * 4
     return offset in DESCRIPTOR_MASKS
 
 
@@ -160,19 +162,23 @@ class BankDescriptor:
                               bias=self.bias, table=self.table, step_limit=self.step_limit,
                               mode=self.mode_name)
 
-    def check(self):
-        """Bank check on a write of one to CTRL valid. Returns the rules broken."""
+    def check(self, build=None):
+        """Bank check on a write of one to CTRL valid, against the size limits of `build` (the
+        shipped ones without it). Returns the rules broken."""
+        rows_max, bits_max, sequences_max = STATE_BITS_MAX, WORD_BITS_MAX, SEQUENCES
+        if build is not None:
+            rows_max, bits_max, sequences_max = build.hdr_rows, build.hdr_bits, build.hdr_contexts
         errors = []
         m, n, k = self.m, self.n, self.k
         if not M_RANGE[0] <= m <= M_RANGE[1] or n != (1 << m) - 1 or not 0 < k < n:
             errors.append(f"RS({n}, {k}) over m = {m} is not a full-length code")
-        if m * (n - k) > STATE_BITS_MAX or m * n > WORD_BITS_MAX:
+        if m * (n - k) > rows_max or m * n > bits_max:
             errors.append(f"RS({n}, {k}) exceeds the trellis or word size")
         if self.mode > 2:
             errors.append(f"permutation mode {self.mode}")
         elif self.basis and self.mode != 0:
             errors.append("polynomial basis outside the cyclic mode")
-        if not 1 <= self.sequences <= SEQUENCES:
+        if not 1 <= self.sequences <= sequences_max:
             errors.append(f"Y = {self.sequences}")
         elif self.sequences > self.permutation_count():
             errors.append(f"Y = {self.sequences} above {self.permutation_count()} permutations")
@@ -245,10 +251,13 @@ def bank_code(descriptor, rows):
 class BankRegisters:
     """Register contents of one H bank. Contents start at zero and survive presetn."""
 
-    def __init__(self):
+    def __init__(self, contexts=SEQUENCES):
         self.rows = [[0] * ROW_WORDS for _ in range(ROWS)]
         self.words = {offset: 0 for offset in DESCRIPTOR_MASKS}
         self.valid = False
+
+        # LIMIT_y beyond HDR_CONTEXTS reads as zero and keeps nothing
+        self.unkept = {LIMIT + 4 * y for y in range(contexts, SEQUENCES)}
 
     def read(self, offset):
         if offset < ROWS * ROW_STRIDE:
@@ -258,6 +267,8 @@ class BankRegisters:
         return self.words[offset]
 
     def store(self, offset, data, mask):
+        if offset in self.unkept:
+            return
         mask &= offset_mask(offset)
         if offset < ROWS * ROW_STRIDE:
             row, word = offset // ROW_STRIDE, offset % ROW_STRIDE // 4
