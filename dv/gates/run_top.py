@@ -39,7 +39,8 @@ def main():
     args = parser.parse_args()
 
     if args.rtl:
-        sources = runner.filelist("rtl/crs_rsfec.f") + sorted((DV / "models").glob("*.sv"))
+        sources = (runner.filelist("rtl/crs_rsfec.f") + runner.filelist("rtl/crs_rsfec_chk.f")
+                   + sorted((DV / "models").glob("*.sv")))
         runner.run("crs_rsfec_top", args.module, TESTS, sources, "top_reduced", parameters=REDUCED,
                    testcase=args.testcase, extra_env=ENV, **runner.TOP_OPTIONS)
         return

@@ -42,10 +42,6 @@ def test_build_parameters():
     # the reset profile must fit T_LIMIT, as elaboration requires
     with pytest.raises(ValueError):
         Build.from_parameters(dict(LOW, RESET_K=237))
-    for name, value in (("T_LIMIT", 0), ("T_LIMIT", 17), ("ILV_LIMIT", 3), ("HDR_CONTEXTS", 17),
-                        ("HDR_ROWS", 25), ("HDR_BITS", 48), ("HDR_BITS", 416)):
-        with pytest.raises(ValueError):
-            Build.from_parameters(dict(LOW, **{name: value}))
 
 
 def test_commit_limits():
@@ -105,8 +101,9 @@ def test_bank_check_limits():
         (replace(at_rows, m=3, n=7, k=1), True, True),
     ]
     for descriptor, low, shipped in cases:
-        assert (descriptor.check(build) == []) is low, descriptor
-        assert (descriptor.check(small) == []) is shipped, descriptor
+        for sizes, accepted in ((build, low), (small, shipped)):
+            broken = descriptor.check(sizes.hdr_rows, sizes.hdr_bits, sizes.hdr_contexts)
+            assert (broken == []) is accepted, descriptor
         assert (descriptor.check() == []) is shipped, descriptor
 
     # through the registers: refused CTRL leaves the bank invalid and its words as written

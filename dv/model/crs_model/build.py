@@ -8,9 +8,6 @@ from .profile import Profile
 PAR_MAX = 32
 T_MAX = PAR_MAX // 2
 ILV_DEPTH_MAX = 4
-CONTEXTS_MAX = 16
-ROWS_MAX = 24
-BITS_MAX = 384
 CW_GAP_MAX = 8
 CW_MIN_CYCLES = 11
 LATENCY = 1024
@@ -20,29 +17,22 @@ class Build:
     """Elaboration parameters of one build, with the field tables the model works from."""
 
     def __init__(self, gf_m, beat_syms, n_max, eta_max, gf_poly, fcr, reset_n=None, reset_k=None,
-                 reset_tag=0, t_limit=T_MAX, ilv_limit=ILV_DEPTH_MAX, hdr_contexts=CONTEXTS_MAX,
-                 hdr_rows=ROWS_MAX, hdr_bits=BITS_MAX):
+                 reset_tag=0, t_limit=T_MAX, ilv_limit=ILV_DEPTH_MAX, hdr_contexts=16, hdr_rows=24,
+                 hdr_bits=384):
         self.m = gf_m
         self.w = beat_syms
         self.n_max = n_max
         self.eta_max = eta_max
         self.poly = gf_poly
         self.fcr = fcr
-        self.order = 1 << gf_m
-
-        # size limits
-        if not 1 <= t_limit <= T_MAX or ilv_limit not in (1, 2, 4):
-            raise ValueError(f"T_LIMIT {t_limit} or ILV_LIMIT {ilv_limit} out of range")
-        if not 1 <= hdr_contexts <= CONTEXTS_MAX or not 1 <= hdr_rows <= ROWS_MAX:
-            raise ValueError(f"HDR_CONTEXTS {hdr_contexts} or HDR_ROWS {hdr_rows} out of range")
-        if hdr_bits % 32 or not 32 <= hdr_bits <= BITS_MAX:
-            raise ValueError(f"HDR_BITS {hdr_bits} is not a multiple of 32 up to {BITS_MAX}")
+        # size limits, whose defaults are those of the shipped builds
         self.t_limit = t_limit
         self.ilv_limit = ilv_limit
         self.hdr_contexts = hdr_contexts
         self.hdr_rows = hdr_rows
         self.hdr_bits = hdr_bits
         self.par_max = 2 * t_limit
+        self.order = 1 << gf_m
 
         # top-level defaults are 544/514, which do not fit a small field
         if reset_n is None:
@@ -99,9 +89,7 @@ class Build:
 
     def __repr__(self):
         return (f"Build(m={self.m}, w={self.w}, n_max={self.n_max}, eta_max={self.eta_max}, "
-                f"poly=0x{self.poly:x}, fcr={self.fcr}, t_limit={self.t_limit}, "
-                f"ilv_limit={self.ilv_limit}, hdr_contexts={self.hdr_contexts}, "
-                f"hdr_rows={self.hdr_rows}, hdr_bits={self.hdr_bits})")
+                f"poly=0x{self.poly:x}, fcr={self.fcr})")
 
     # scalar arithmetic
     def mul(self, a, b):

@@ -152,7 +152,8 @@ class RegModel:
         bank = self._bank_of(addr)
         if bank is not None:
             offset = addr - HBANK_BASE[bank]
-            return (self.banks[bank].read(offset), False) if offset_in_map(offset, self.build) else (0, True)
+            mapped = offset_in_map(offset, self.build.hdr_rows, self.build.hdr_bits // 32)
+            return (self.banks[bank].read(offset), False) if mapped else (0, True)
         if addr not in REGISTERS:
             return 0, True
         build = self.build
@@ -260,7 +261,8 @@ class RegModel:
 
     def _bank_write(self, index, offset, data, mask, edge):
         bank = self.banks[index]
-        if not offset_in_map(offset, self.build):
+        build = self.build
+        if not offset_in_map(offset, build.hdr_rows, build.hdr_bits // 32):
             return True
         if self.bank_in_use(index, edge):
             return True
@@ -276,7 +278,7 @@ class RegModel:
                 bank.valid = False
                 self._announce(index, edge)
             return False
-        if bank.descriptor().check(self.build):
+        if bank.descriptor().check(build.hdr_rows, build.hdr_bits, build.hdr_contexts):
             return True
         if not bank.valid:
             bank.valid = True
