@@ -26,6 +26,7 @@ SECONDS = {
     "test_chien_forney_small_alt.py::test_chien_forney_small_alt": 125,
     "test_bm_small.py::test_bm_small": 125,
     "test_top_header.py::test_small_busy_edge": 90,
+    "test_top_limits.py::test_build[reduced]": 80,
     "test_chien_forney_small.py::test_chien_forney_small": 85,
     "test_top_header.py::test_large_busy_edge": 75,
     "test_bm_other_poly.py::test_bm_other_poly": 70,
