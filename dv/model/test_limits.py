@@ -78,7 +78,8 @@ def test_bank_map_limits():
         assert reg.write(offset, 0x1234_5678) is (not mapped)
         assert reg.read(offset) == ((0x1234_5678, False) if mapped else (0, True))
     shipped = RegModel(Build.small())
-    assert shipped.write(BANK + 23 * 0x40 + 44, 5) is False and shipped.read(BANK + 23 * 0x40 + 44) == (5, False)
+    last = BANK + 23 * 0x40 + 44
+    assert shipped.write(last, 5) is False and shipped.read(last) == (5, False)
 
     # LIMIT_y from HDR_CONTEXTS on reads zero and keeps nothing, without an error
     for y in range(16):

@@ -129,7 +129,8 @@ async def profile_limits(dut):
     refused = []
     if t_limit < 16:
         refused += [Profile(n, n - 2 * (t_limit + 1), t_limit + 1, 0, 0, 0, 0x31),
-                    Profile(longest, longest - 2 * (t_limit + 1), t_limit + 1, build.eta_max, 1, 0, 0x32, ilv),
+                    Profile(longest, longest - 2 * (t_limit + 1), t_limit + 1, build.eta_max, 1, 0, 0x32,
+                            ilv),
                     Profile(n + 32, n, 16, 0, 0, 0, 0x33)]
     if depth < 4:
         refused += [Profile(n, n - 2 * t_limit, t_limit, 0, 0, 0, 0x34, ilv + 1),
@@ -224,12 +225,15 @@ async def bank_limits(dut):
         cases.append(("Y = 17", replace(descriptor(fit, 16), sequences=17), True))
     for index, base in enumerate(HBANK_BASE):
         for what, bank, refused in cases:
-            assert bool(bank_check(build, bank)) == refused, f"model disagrees on {what}: {bank_check(build, bank)}"
+            broken = bank_check(build, bank)
+            assert bool(broken) == refused, f"model disagrees on {what}: {broken}"
             await write_words(registers, [(base + o, v) for o, v in sorted(bank.words().items())])
             await expect(registers, True, base + CTRL, 1, refused, f"bank {index} valid, {what}")
-            await expect(registers, False, base + CTRL, 0, False, f"bank {index} CTRL, {what}", int(not refused))
+            await expect(registers, False, base + CTRL, 0, False, f"bank {index} CTRL, {what}",
+                         int(not refused))
             value = await status(registers)
-            assert value >> (18 + index) & 1 == int(not refused), f"STATUS 0x{value:05x}, bank {index}, {what}"
+            assert value >> (18 + index) & 1 == int(not refused), \
+                f"STATUS 0x{value:05x}, bank {index}, {what}"
             for offset in (CODE, SEARCH):
                 await expect(registers, False, base + offset, 0, False, f"bank {index} 0x{offset:03x}, {what}",
                              bank.words()[offset])
@@ -315,7 +319,8 @@ async def limit_traffic(dut):
     plan.check_edges()
     check_blocks(plan, blocks, "blocks at the limits")
     model_records = board.rx.headers.records()
-    assert len(model_records) == len(headers), f"{len(model_records)} headers in the model, {len(headers)} sent"
+    assert len(model_records) == len(headers), \
+        f"{len(model_records)} headers in the model, {len(headers)} sent"
     for header, record in zip(headers, model_records):
         assert header["decoded"], f"{header['label']} planned inside a busy window"
         problems = header_problems(bench, record)
