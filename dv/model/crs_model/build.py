@@ -38,6 +38,8 @@ class Build:
         if reset_n is None:
             reset_n, reset_k = (544, 514) if n_max >= 544 else (n_max, n_max - self.par_max)
         self.reset_profile = Profile(reset_n, reset_k, (reset_n - reset_k) // 2, tag=reset_tag)
+        if self.reset_profile.t > t_limit:
+            raise ValueError(f"reset profile t = {self.reset_profile.t} is above T_LIMIT {t_limit}")
 
         # log and antilog tables, antilog doubled to skip a modulo
         period = self.order - 1
@@ -74,9 +76,16 @@ class Build:
         return cls(8, 16, 255, 4, 0x11D, 1, 255, 223, 0)
 
     @classmethod
-    def reduced(cls):
-        return cls(8, 4, 63, 1, 0x11D, 1, 63, 55, 0, t_limit=4, ilv_limit=1, hdr_contexts=1,
-                   hdr_bits=64)
+    def from_parameters(cls, parameters):
+        """A build from the parameters of crs_rsfec_top, missing ones at their defaults."""
+        names = dict(GF_M="gf_m", BEAT_SYMS="beat_syms", N_MAX="n_max", ETA_MAX="eta_max",
+                     GF_POLY="gf_poly", FCR="fcr", RESET_N="reset_n", RESET_K="reset_k",
+                     RESET_TAG="reset_tag", T_LIMIT="t_limit", ILV_LIMIT="ilv_limit",
+                     HDR_CONTEXTS="hdr_contexts", HDR_ROWS="hdr_rows", HDR_BITS="hdr_bits")
+        defaults = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1,
+                        RESET_N=544, RESET_K=514)
+        values = dict(defaults, **parameters)
+        return cls(**{names[name]: value for name, value in values.items() if name in names})
 
     def __repr__(self):
         return (f"Build(m={self.m}, w={self.w}, n_max={self.n_max}, eta_max={self.eta_max}, "
