@@ -24,40 +24,56 @@ SIM_SEED = os.environ.get("CRS_SIM_SEED")
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5, GF_POLY=0x409, FCR=1)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
 
-# The top-level tests drive and watch the ports only, so nothing below them is made public.
-# Their C++ builds faster at -O1 than at the default -Os and runs no slower.
-TOP_OPTIONS = dict(public="ports", opt_fast="-O1")
+# the generated C++ builds faster at -O1 than at Verilator's default -Os and runs no slower
+OPT_FAST = "-O1"
+
+# the top-level tests drive and watch the ports only, so nothing below them is made public
+TOP_OPTIONS = dict(public="ports")
+
+# priority of the benches that yield to a top-level build
+NICE = ["nice", "-n", "10"]
 
 
 def top_options(build):
     """Options of a top-level build.
 
     The large build is not instrumented for coverage, to shorten its build and runs. Without its
-    data the report had the same lines and cover points and two fewer branches.
+    data the report had the same lines and cover points and two fewer branches. Most items wait
+    for one of these builds, so they go ahead of the other benches.
     """
-    return dict(TOP_OPTIONS, coverage=build != "large")
+    return dict(TOP_OPTIONS, coverage=build != "large", urgent=True)
 
 
 class BenchVerilator(Verilator):
     """Verilator whose rebuilds recompile only the C++ that changed."""
 
-    def __init__(self, public="all", opt_fast=None):
+    def __init__(self, public="all", opt_fast=None, urgent=False):
         super().__init__()
         self.public = public
-        self.opt_fast = opt_fast
+        self.opt_fast = opt_fast or OPT_FAST
+        self.urgent = urgent
 
     def _build_command(self):
         verilate, make = super()._build_command()
         if self.public != "all":
             verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
-        if self.opt_fast:
-            # the set-up code stays unoptimized, its largest functions take minutes at -O1
-            make = make + [f"OPT_FAST={self.opt_fast}"]
+        # the set-up code stays unoptimized, its largest functions take minutes at -O1
+        make = make + [f"OPT_FAST={self.opt_fast}"]
         # the run-time library is compiled once and copied into the other benches
         objcache = Path(__file__).with_name("objcache.py")
         make = make + [f"OBJCACHE={sys.executable} -S {objcache} {OBJECT_CACHE}"]
         keep_times = [sys.executable, str(Path(__file__).with_name("keep_times.py")), str(self.build_dir)]
+        if not self.urgent:
+            return [NICE + verilate, keep_times, NICE + make]
+
+        # The items that wait for this build leave their cores idle, so its C++ is compiled on
+        # every core that the run may use rather than on the four that cocotb allows.
+        jobs = make.index("-j") + 1
+        make[jobs] = str(max(int(make[jobs]), len(os.sched_getaffinity(0))))
         return [verilate, keep_times, make]
+
+    def _get_sim_cmd_prefix(self):
+        return super()._get_sim_cmd_prefix() + ([] if self.urgent else NICE)
 
 
 def rtl(path):
@@ -86,13 +102,13 @@ def ports(source):
 
 
 def build(toplevel, sources, build_name, parameters=None, build_args=None, public="all", opt_fast=None,
-          coverage=True):
+          coverage=True, urgent=False):
     """Build a bench when stale, one process at a time per build folder.
 
     public is "all", "ports" (the toplevel's ports only) or a list of internal signals, each
     given as module.signal, that are made public beside the ports.
     """
-    runner = BenchVerilator(public, opt_fast)
+    runner = BenchVerilator(public, opt_fast, urgent)
     build_dir = BUILD / build_name
     if "CRS_BUILD_ROOT" in os.environ and Path(build_name).is_absolute():
         # keep a redirected run out of the default tree
@@ -144,10 +160,11 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None, publi
 
 
 def run(toplevel, test_module, test_dir, sources, build_name, parameters=None, testcase=None,
-        seed=1, extra_env=None, build_args=None, public="all", opt_fast=None, coverage=True):
+        seed=1, extra_env=None, build_args=None, public="all", opt_fast=None, coverage=True,
+        urgent=False):
     """Build (when stale) and run one cocotb module, failing on any failed test."""
     runner, build_dir = build(toplevel, sources, build_name, parameters, build_args, public, opt_fast,
-                              coverage)
+                              coverage, urgent)
 
     # each run has its own folder, so runs of one build can go in parallel
     sim_seed = int(SIM_SEED) if SIM_SEED else seed
