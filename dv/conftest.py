@@ -3,45 +3,43 @@ from pathlib import Path
 
 TESTS = Path(__file__).resolve().parent / "tests"
 
-# seconds of the longest items on one of two workers, so that they start first
+# CPU seconds of the longest items in make test, so that they start first
 SECONDS = {
-    "test_top.py::test_build[large]": 1570,
-    "test_chase_engine.py::test_chase[large]": 1050,
-    "test_top.py::test_build[small]": 750,
-    "test_top_header.py::test_large_target_words": 560,
-    "test_chien_forney_large.py::test_chien_forney_large": 415,
-    "test_chase_engine.py::test_chase[small]": 390,
-    "test_encoder.py::test_encoder[large]": 370,
-    "test_encoder.py::test_encoder[other_poly]": 280,
-    "test_syndrome_large.py::test_syndrome_large": 225,
-    "test_chase_engine.py::test_chase[small_alt]": 220,
-    "test_hdr_dec.py::test_hdr_dec[large]": 220,
-    "test_syndrome_other_poly.py::test_syndrome_other_poly": 200,
-    "test_lrs_select.py::test_lrs_select[small]": 175,
-    "test_encoder.py::test_encoder[small]": 155,
-    "test_hdr_dec.py::test_hdr_dec[small]": 150,
-    "test_lrs_select.py::test_lrs_select[large]": 150,
-    "test_hdr_dec.py::test_hdr_dec[deadline]": 140,
-    "test_syndrome_small.py::test_syndrome_small": 130,
-    "test_chien_forney_small_alt.py::test_chien_forney_small_alt": 125,
-    "test_bm_small.py::test_bm_small": 125,
-    "test_top_header.py::test_small_busy_edge": 90,
-    "test_chien_forney_small.py::test_chien_forney_small": 85,
-    "test_top_header.py::test_large_busy_edge": 75,
-    "test_bm_other_poly.py::test_bm_other_poly": 70,
-    "test_top_chase.py::test_large_corners": 60,
-    "test_bm_large.py::test_bm_large": 60,
-    "test_bm_one_stage.py::test_bm_one_stage": 60,
-    "test_top_chase.py::test_large_target_1023": 50,
+    "test_top.py::test_build[large]": 650,
+    "test_top.py::test_build[small]": 430,
+    "test_chase_engine.py::test_chase[large]": 285,
+    "test_chase_engine.py::test_chase[small]": 180,
+    "test_chase_engine.py::test_chase[small_alt]": 180,
+    "test_encoder.py::test_encoder[large]": 110,
+    "test_encoder.py::test_encoder[small]": 95,
+    "test_syndrome_large.py::test_syndrome_large": 85,
+    "test_chien_forney_large.py::test_chien_forney_large": 80,
+    "test_encoder.py::test_encoder[other_poly]": 80,
+    "test_syndrome_other_poly.py::test_syndrome_other_poly": 80,
+    "test_hdr_dec.py::test_hdr_dec[large]": 75,
+    "test_syndrome_small.py::test_syndrome_small": 70,
+    "test_lrs_select.py::test_lrs_select[large]": 60,
+    "test_chien_forney_small_alt.py::test_chien_forney_small_alt": 60,
+    "test_hdr_dec.py::test_hdr_dec[small]": 60,
+    "test_lrs_select.py::test_lrs_select[small]": 55,
+    "test_chien_forney_small.py::test_chien_forney_small": 55,
+    "test_top_header.py::test_large_target_words": 50,
+    "test_hdr_dec.py::test_hdr_dec[deadline]": 50,
+    "test_bm_large.py::test_bm_large": 40,
+    "test_bm_other_poly.py::test_bm_other_poly": 35,
+    "test_bm_small.py::test_bm_small": 35,
+    "test_bm_one_stage.py::test_bm_one_stage": 35,
+    "test_top_chase.py::test_large_target_1023": 30,
+    "test_top_chase.py::test_large_corners": 30,
 }
 
 
 def seconds(item):
     # an unlisted unit bench builds its own bench, so it is placed ahead of the short items
     if "units" in item.path.parts:
-        default = 40
+        default = 15
     elif item.path.parent == TESTS:
-        default = 20
+        default = 8
     else:
         default = 0
     return SECONDS.get(f"{item.path.name}::{item.name}", default)
@@ -73,6 +71,7 @@ def pytest_collection_modifyitems(items):
     waiting = sorted(builds.values(), key=seconds, reverse=True)
     queues = [[] for _ in range(workers)]
     finish = {}
+    first = [[] for _ in range(workers)]
     order = []
 
     def place(worker, item):
@@ -81,7 +80,10 @@ def pytest_collection_modifyitems(items):
             start = max(start, finish[build_of(item)])
         finish[item] = start + seconds(item)
         queues[worker].append(finish[item])
-        order.append(item)
+        if len(first[worker]) < 2:
+            first[worker].append(item)
+        else:
+            order.append(item)
 
     def choose(start):
         for item in pending:
@@ -98,15 +100,18 @@ def pytest_collection_modifyitems(items):
             pending.remove(item)
         place(worker, item)
 
-    # each worker starts with a build while any is left, and with one other item
+    # Each worker starts with a build while any is left and with one other item, which waits
+    # for the first. The longest of these go to the workers whose first item ends soonest.
     for worker in range(workers):
-        for slot in range(2):
-            if waiting or pending:
-                take(worker, builds_first=slot == 0 or workers == 1 or not pending)
+        if waiting or pending:
+            take(worker, builds_first=True)
+    for worker in sorted(range(workers), key=lambda index: queues[index][-1] if queues[index] else 0):
+        if waiting or pending:
+            take(worker, builds_first=workers == 1 or not pending)
 
     # a worker asks for its next item when the one before its last ends
     while waiting or pending:
         worker = min(range(workers),
                      key=lambda index: queues[index][-2] if len(queues[index]) > 1 else 0)
         take(worker)
-    items[:] = order
+    items[:] = [item for pair in first for item in pair] + order
