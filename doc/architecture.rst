@@ -143,13 +143,15 @@ as a ``crs_desc_t`` with corrections as offsets in the codeword's own symbols,
 one write per codeword in codeword order, within 220 cycles of the block's end
 row. The unit parameter ``T_LIMIT`` (default ``T_MAX`` = 16) bounds the locator
 terms that the unit stores and evaluates and the corrections that it keeps per
-codeword. A build with a smaller value fails every locator of a higher degree
-and is used for the layout of the unit alone. Three more unit parameters serve
-that layout as well, each with the shipped value as its default:
-``REPLAY_LATENCY`` (default ``HARD_LATENCY``) sets how far the replay runs
-behind the marks, ``TAGS`` (default 16) the codewords in flight between their
-start and their queue write, and ``PICKS`` (default 2) the roots that enter the
-inverters a cycle.
+codeword. A build with a smaller value fails every locator of a higher degree.
+The top passes its own ``T_LIMIT``. Three more unit parameters, each with the
+shipped value as its default, size the unit for its layout and for the reduced
+build of the gate-level checks (Implementation, section Gate-level checks):
+``REPLAY_LATENCY`` (default ``HARD_LATENCY``, ``CHIEN_REPLAY`` of the top) sets
+how far the replay runs behind the marks, ``TAGS`` (default 16, ``CHIEN_TAGS``)
+the codewords in flight between their start and their queue write, and
+``PICKS`` (default 2, ``CHIEN_PICKS``) the roots that enter the inverters a
+cycle.
 
 ``HARD_LATENCY`` covers the slowest block: 72 rows from its start row to its
 end row (65 beats and 8 idle cycles), 39 cycles until its fourth syndrome set
@@ -188,8 +190,11 @@ reports a timeout.
 
 The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 21)
 clears the corrections above it in every word the queue stores or returns. A
-header mask shares those bits and is cut with them, so the queue is built with
-a lower value only for layout.
+header mask shares those bits and is cut with them. The top passes
+``CORR_MAX`` when ``T_LIMIT`` is 16. Below that it passes ``T_LIMIT`` +
+``ETA_MAX``, the most that a rescue changes, or the corrections that a mask of
+``HDR_BITS`` bits fills when they are more, so no word of such a build is cut.
+Only the layout of the unit alone cuts corrections and masks.
 
 ``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. Rows
 arrive one a cycle, so the distance between the row in hand and an entry's
@@ -216,9 +221,10 @@ abort reports the open block's kind, tag and depth.
 
 The parameter ``CORR_LIMIT`` of ``crs_rx_out`` sets how many corrections of a
 descriptor are applied, and its default is ``CORR_MAX`` (21), every correction
-a descriptor can hold. It is lowered only for layout, where a codeword is
-patched at its first ``CORR_LIMIT`` corrections and still reports its full
-count.
+a descriptor can hold. The top passes the value of ``crs_soft_queue``. A
+codeword with more corrections, which only the layout of the unit alone can
+receive, is patched at its first ``CORR_LIMIT`` corrections and still reports
+its full count.
 
 Soft decoders
 -------------
@@ -226,8 +232,9 @@ Soft decoders
 ``crs_lrs_select`` streams every payload codeword and delivers its ETA_MAX
 least-reliable symbols six cycles after the end row. It keeps one list per
 codeword slot for the block that closes in a row and for the one that opens,
-``SLOTS`` slots each (default ``ILV_MAX``, 4). Fewer slots are built only for
-layout, and such a build supports interleave depths up to ``SLOTS``.
+``SLOTS`` slots each (default ``ILV_MAX``, 4). The top sets ``SLOTS`` from
+``ILV_LIMIT``, and a build with fewer slots supports interleave depths up to
+``SLOTS`` only.
 
 ``crs_chase`` keeps the syndromes and lists of payload codewords until their
 hard results arrive, claims the queue entry of every eligible failure, and

@@ -481,7 +481,10 @@ end against a lock at 935.
 Size parameters
 ---------------
 
-Three unit parameters are lowered only for the layout of the unit alone.
+Three unit parameters size the engine below the shipped builds, for the
+layout of the unit alone and for the reduced build of the gate-level checks.
+The top sets ``PAR`` to 2·``T_LIMIT``, ``FIFO_DEPTH`` to ``CHASE_QUEUE_DEPTH``
+and ``CONTEXTS`` to ``CHASE_CONTEXTS``.
 ``PAR`` (default 32) sets the syndromes that the engine keeps, solves and
 checks, the locator terms of the lanes, the walk and the error values
 (``PAR``/2) and the corrections that a descriptor can take (``PAR``/2 +

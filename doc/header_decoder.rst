@@ -781,8 +781,9 @@ are datapath state and survive ``presetn``.
 ``HDR_SEQS`` of ``crs_regs`` and ``crs_hbank`` sets how many extension limits a
 bank keeps, and its default is ``HDR_SEQ_MAX`` (16). A bank built with fewer
 keeps no product for the other limits, reads them as zero and refuses a
-descriptor that asks for more sequences. Only the layout of ``crs_regs`` builds
-it so.
+descriptor that asks for more sequences. The top sets it from
+``HDR_CONTEXTS``, so a build with fewer contexts accepts no bank that asks for
+more sequences than it can search. The layout of ``crs_regs`` alone keeps two.
 
 Limitations
 -----------

@@ -107,10 +107,10 @@ Flow settings
      - 4,096 (flow default)
      - a larger array must use ``crs_ram_sp`` and its macros
    * - ``SYNTH_BLACKBOXES``
-     - the units, for ``crs_rsfec_top``; ``crs_chase_lane`` for ``crs_chase``;
-       ``crs_hdr_ctx`` for ``crs_hdr_dec``
+     - the units for ``crs_rsfec_top``, ``crs_chase_lane`` for ``crs_chase``
+       and ``crs_hdr_ctx`` for ``crs_hdr_dec``, none with ``LAYOUT=1``
      - a module instantiated many times is mapped once, and the timing run
-       links it
+       links it. A layout maps its unit flat.
 
 Parameters are given to the top through ``VERILOG_TOP_PARAMS``, which the flow
 passes to slang as ``-G`` overrides. A parameter not listed keeps its default,
@@ -511,37 +511,113 @@ Fano contexts reads two columns of H in every cycle.
 Layout
 ------
 
-Each unit is placed and routed on its own with the flow's stock steps, from
-the same ``syn/config.mk`` and ``syn/crs_rsfec.sdc`` as synthesis, with the
-port delays referenced to one of the unit's flops (section Constraints). A unit that
+Each unit is placed and routed on its own with the flow's stock steps, from the
+same ``syn/config.mk`` and ``syn/crs_rsfec.sdc`` as synthesis, with the port
+delays referenced to one of the unit's flops (section Constraints). A unit that
 maps to more than about 30,000 cells at its large-build parameters is laid out
-with fewer symbols a beat. The field, the code limits and the pipeline stay as
-in the large build, so every register stage and every path that does not
-widen with the beat is laid out as in the block. Paths that grow with the beat
-(XOR trees over the symbols of a beat, the beat-wide multiplexers) are shorter
-than in the block, so their slack is an upper bound.
+at the overrides ``PNR_PARAMS_<unit>`` of ``syn/config.mk``. Such a unit keeps
+its field and its pipeline. A unit whose logic widens with the beat takes fewer
+symbols a beat, so every register stage and every path that does not widen with
+the beat is laid out as in the block. Paths that grow with the beat (XOR trees
+over the symbols of a beat, the beat-wide multiplexers) are shorter than in the
+block, so their slack is an upper bound.
 
-Symbol interleaving added state per codeword slot and per descriptor that does
-not shrink with the beat, so four units take a unit parameter as well, whose
-default is the shipped value. ``crs_rx_out`` and ``crs_soft_queue`` keep the
-first four corrections of a descriptor (``CORR_LIMIT``), ``crs_lrs_select``
-keeps two codeword slots of two symbols each (``SLOTS``, ``ETA_MAX``), and the
-H banks of ``crs_regs`` keep the extension limits of two sequences
-(``HDR_SEQS``). Their register stages stay, and only the paths over the
-corrections, lists or limits that are left out get shorter.
+Most of the large units are made up of state that does not shrink with the
+beat, much of it added by symbol interleaving for every codeword slot,
+descriptor or codeword in flight. These units also take unit parameters, each
+with the shipped value as its default. ``crs_rx_out`` and ``crs_soft_queue``
+keep the first four of the 21 corrections of a descriptor (``CORR_LIMIT``), and
+the queue cuts its header masks to the same bits. ``crs_lrs_select`` keeps two
+codeword slots of two symbols each (``SLOTS``, ``ETA_MAX``), and the H banks of
+``crs_regs`` keep the extension limits of two sequences (``HDR_SEQS``), as many
+as the contexts of the ``crs_hdr_dec`` layout search. ``crs_syndrome``,
+``crs_bm``, ``crs_encoder`` and ``crs_chase`` take a lower code limit
+(``PAR``), and ``crs_chien_forney`` a lower locator degree (``T_LIMIT``), so
+these layouts correct fewer errors than the block. The register stages stay
+except where noted below, and the sums and selections over fewer corrections,
+lists, limits, parity symbols or locator terms are shorter than in the block.
 
-The per-codeword state of ``crs_bm``, ``crs_encoder`` and ``crs_chien_forney``
-does not shrink with the beat, so these units also take a lower code limit
-(``PAR`` for the first two, ``T_LIMIT`` for ``crs_chien_forney``). Their stages
-stay, and the sums and selections over the parity symbols or locator terms
-are shorter than in the block.
+``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
+modules inside them at a reduced count, instead of as glue beside
+``crs_chase_lane`` and ``crs_hdr_ctx``, because the flow places and routes one
+netlist. ``crs_chase`` keeps one solver lane (``LANES`` 1, which needs
+``ETA_MAX`` 1), and ``crs_hdr_dec`` keeps two Fano contexts over H banks of
+18 rows of 32 bits. The grant across the contexts and the winner search across
+the lanes are therefore narrower than in the block. ``crs_hdr_ctx`` is also
+laid out on its own, at 160 bits a row, so that one context is laid out close
+to its full size.
 
-At t = 4 ``crs_chien_forney`` still maps to 99,190 cells. Most of it is sized
-by the replay delay and by the codewords in flight rather than by the locator
-terms: the 256-row replay ring, the 17 solver results that wait for their
-start row, the contexts and corrections of 16 codewords and the two inverters.
-Three more unit parameters size these for layout. The ring also keeps only the
-lane bits of the mark indices in every build, two at 4 symbols a beat.
+.. list-table:: Layout parameters
+   :header-rows: 1
+
+   * - Unit
+     - Overrides
+     - Cells
+   * - ``crs_rx_front``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``N_MAX`` 1023
+     - 10,935
+   * - ``crs_syndrome``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 8, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``CTX_W`` 61, ``OUT_GAP`` 11 (t = 4)
+     - 19,366
+   * - ``crs_rx_out``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4
+     - 20,713
+   * - ``crs_chien_forney``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``T_LIMIT`` 2, ``REPLAY_LATENCY`` 64, ``TAGS`` 8, ``PICKS`` 1
+     - 35,887
+   * - ``crs_encoder``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
+       ``PAR`` 4 (t = 2)
+     - 27,427
+   * - ``crs_lrs_select``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 2, ``SLOTS`` 2
+     - 31,945
+   * - ``crs_bm``
+     - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 8, ``STAGES`` 3,
+       ``ITER_PER_STAGE`` 4, ``CTX_W`` 61 (t = 4)
+     - 30,797
+   * - ``crs_hdr_ctx``
+     - ``BITS`` 160 (all 24 rows)
+     - 30,955 (layout run on 5ceca4d)
+   * - ``crs_hdr_dec``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 18,
+       ``HDR_BITS`` 32
+     - 32,798
+   * - ``crs_chase``
+     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 63, ``ETA_MAX`` 1,
+       ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1, ``PAR`` 4, ``FIFO_DEPTH`` 2,
+       ``CONTEXTS`` 2 (t = 2)
+     - 34,544
+   * - ``crs_regs``
+     - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10,
+       ``HDR_ROWS`` 24, ``HDR_BITS`` 64, ``HDR_SEQS`` 2
+     - 30,901
+   * - ``crs_soft_queue``
+     - ``CORR_LIMIT`` 4
+     - 30,564
+   * - ``crs_delay_buffer``
+     - as for synthesis (full size)
+     - 14,111 (its layout runs)
+   * - ``crs_chase_lane``
+     - as for synthesis (full size)
+     - 16,610 (``make synth``)
+
+The cells are those of the flow's synthesis step at these parameters, as
+``make -C syn unit-<unit> LAYOUT=1`` runs it and as every layout run starts.
+With ``LAYOUT=1`` that target maps ``crs_chase`` and ``crs_hdr_dec`` flat with
+their leaves, while synthesis of the block maps the lanes and the contexts
+once each and links them (section Flow settings).
+
+``crs_chien_forney`` maps to 210,383 cells at 4 symbols a beat, the least that
+interleaving allows, and to 99,190 with locators of degree 4 at most
+(``T_LIMIT`` 4). Most of that is sized by the replay delay and by the codewords
+in flight rather than by the locator terms: the 256-row replay ring, the 17
+solver results that wait for their start row, the contexts and corrections of
+16 codewords and the two inverters. Three more unit parameters size these for
+layout. The ring also keeps only the lane bits of the mark indices in every
+build, two at 4 symbols a beat.
 
 .. list-table:: Size parameters of ``crs_chien_forney``
    :header-rows: 1
@@ -570,72 +646,63 @@ lane bits of the mark indices in every build, two at 4 symbols a beat.
      - 1
      - the roots taken from the root queue a cycle, one inverter each
 
-At these values the unit maps to 35,887 cells (``make -C syn
-unit-crs_chien_forney LAYOUT=1``). The replay register, the six start stages,
-the evaluator banks, the four compaction stages, the root queue, the inverter
-and the descriptor register stay. The worst register path still runs from the
-read pointer of the ended codewords through the emit decision (+1,225 ps, and
-+1,115 ps with only ``T_LIMIT`` 4), and the worst input path from the row
-number of the marks into the replay ring (+1,163 ps at the ring write, and
-+979 ps through the read of 256 rows). The ring read, the waiting results, the
-selects by tag, the pick select and the sums over locator terms are shorter
-than in the block.
+At these values (``make -C syn unit-crs_chien_forney LAYOUT=1``) the replay
+register, the six start stages, the evaluator banks, the four compaction
+stages, the root queue, the inverter and the descriptor register stay. The
+worst register path still runs from the read pointer of the ended codewords
+through the emit decision (+1,225 ps, and +1,115 ps with only ``T_LIMIT`` 4),
+and the worst input path from the row number of the marks into the replay ring
+(+1,163 ps at the ring write, and +979 ps through the read of 256 rows). The
+ring read, the waiting results, the selects by tag, the pick select and the
+sums over locator terms are shorter than in the block.
 
-This build decodes a block only when the last solver result of the block comes
-at most ``REPLAY_LATENCY`` − 8 cycles after its start row, because the start
-values of that result reach the head 8 cycles after it. At 4 symbols a beat,
-with results 17 cycles after the end row and 11 cycles apart, this covers
-single codewords up to about 155 symbols and 2-way blocks of codewords up to
-about 55 symbols, but no 4-way block, which spans at least 44 rows.
-Eight tags and one root a cycle are enough for that traffic.
+A build with a shorter replay decodes a block only when the last solver result
+of the block comes at most ``REPLAY_LATENCY`` − 8 cycles after its start row,
+because the start values of that result reach the head 8 cycles after it. At
+4 symbols a beat, with results 17 cycles after the end row and 11 cycles apart,
+the layout build covers single codewords up to about 155 symbols and 2-way
+blocks of codewords up to about 55 symbols, but no 4-way block, which spans at
+least 44 rows. Eight tags and one root a cycle are enough for that traffic.
 ``dv/units/chien_forney/test_chien_forney_reduced.py`` runs the unit at the
 layout parameters with 48 such blocks (``reduced_traffic``), t up to 2, split
 rows, idle rows between blocks and errors up to t + 4. Its results come 17
 cycles after the end row and 11 cycles apart, and the last one of every block
 at least one cycle inside that limit.
 
-``crs_chase`` and ``crs_hdr_dec`` are laid out flat, with their repeated
-modules inside them at a reduced count, instead of as glue beside
-``crs_chase_lane`` and ``crs_hdr_ctx``. ``crs_chase`` keeps one solver lane
-(``LANES`` 1, which needs ``ETA_MAX`` 1), and ``crs_hdr_dec`` keeps two Fano
-contexts over H banks of 18 rows of 32 bits. The grant across the contexts
-and the winner search across the lanes are therefore narrower than in the
-block. ``crs_hdr_ctx`` is also laid out on its own, at 160 bits a row, so that
-one context is laid out close to its full size.
-
-The stages of ``crs_hdr_dec`` around the contexts follow the same parameters.
-The check, ranking, permutation and result stages handle the symbols of the
-widest full-length code that fits a row of ``HDR_BITS`` bits (63 symbols of
-6 bits at 384 bits, 15 of 4 bits at 64 bits and 7 of 3 bits at 32 bits), and
-the ranking, permutation and result keep one ranked sequence for each of the
-``HDR_CONTEXTS`` contexts. The register stages and the cycle counts of every
-stage stay as in the block. The syndrome trees, the rank lanes (one for each
-squaring count) and their degree arithmetic, the symbol gathers, the winner
-tree and the mask are shorter or narrower. Banks of 18 rows of 32 bits hold
-every full-length code over GF(2^2) and GF(2^3), up to RS(7,1) with its 18
-parity bits, and the parity sum of a context over 18 rows has as many levels
-as over 24. A bank of such a decoder must ask for no more sequences than it
-has contexts, because the sequences past the last context are ranked but
-never searched. The unit bench decodes these codes at the layout parameters
+Over H banks of 24 rows of 64 bits, which hold the (15,9) code over GF(2^4),
+``crs_hdr_dec`` with two contexts maps to 59,367 cells on commit 638edcd, most
+of it the two contexts, and to 186,261 on commit 2b7fc69, where the stages
+around the contexts were sized by the package's 63 symbols, 16 sequences and
+384 bits (the flow's ``synth`` step at those parameters). These stages now
+follow the unit parameters. The check, ranking, permutation and result stages
+handle the symbols of the widest full-length code that fits a row of
+``HDR_BITS`` bits (63 symbols of 6 bits at 384 bits, 15 of 4 bits at 64 bits
+and 7 of 3 bits at 32 bits), and the ranking, permutation and result keep one
+ranked sequence for each of the ``HDR_CONTEXTS`` contexts. The register stages
+and the cycle counts of every stage stay as in the block. The syndrome trees,
+the rank lanes (one for each squaring count) and their degree arithmetic, the
+symbol gathers, the winner tree and the mask are shorter or narrower. Banks of
+18 rows of 32 bits hold every full-length code over GF(2^2) and GF(2^3), up to
+RS(7,1) with its 18 parity bits, each bank asking for two sequences at most,
+and the parity sum of a context over 18 rows has as many levels as over 24. A
+bank of such a decoder must ask for no more sequences than it has contexts,
+because the sequences past the last context are ranked but never searched. The
+unit bench decodes these codes at the layout parameters
 (``test_hdr_dec.py::test_hdr_dec[layout]``) against the model.
 
-With one lane ``crs_chase`` still maps to 312,491 cells at 16 symbols a beat.
-Its solvers, its check and the scaled syndromes of its contexts are sized by 32
+With one lane at 16 symbols a beat ``crs_chase`` maps to 312,491 cells. Its
+solvers, its check and the scaled syndromes of its contexts are sized by 32
 parity symbols, and its two queues that wait for the hard result and its four
 contexts with their confidence stores do not shrink with the beat. Its layout
-therefore also takes ``PAR`` 4 (t = 2), ``FIFO_DEPTH`` 2 and ``CONTEXTS`` 2, at
-4 symbols a beat and ``N_MAX`` 63, and maps to 34,544 cells. The solvers keep
-their stages with fewer iterations a stage, and the check keeps its 32 links,
-of which only the first four add. The error-value pipeline has one Horner step
-a locator term, so it is 14 stages shorter than in the block. The worst path
-between flops is an iteration of a lane solver, whose logic does not depend on
-``PAR``. This layout covers codewords of up to 63 symbols with t up to 2, two
-of them waiting for their hard result and two failing ones in the engine at a
-time.
-
-Synthesis maps the lanes and the contexts once each and links them (section
-Flow settings), while a layout run maps the unit with its leaves in one
-piece, because the flow places and routes one netlist.
+therefore also takes ``PAR`` 4 (t = 2), ``FIFO_DEPTH`` 2 and ``CONTEXTS`` 2,
+at 4 symbols a beat and ``N_MAX`` 63. The solvers keep their stages with fewer
+iterations a stage, and the check keeps its 32 links, of which only the first
+four add. The error-value pipeline has one Horner step a locator term, so it
+is 14 stages shorter than in the block. The worst path runs from the read
+return into the row reader, and the worst path between flops is an iteration
+of a lane solver, whose logic does not depend on ``PAR``. This layout covers
+codewords of up to 63 symbols with t up to 2, two of them waiting for their
+hard result and two failing ones in the engine at a time.
 
 Layout runs
 ~~~~~~~~~~~
@@ -686,9 +753,10 @@ Layout settings
        cells, and a looser core leaves room for the hold buffers that every
        input and output path needs
    * - ``PNR_UTILIZATION_<unit>``
-     - 25 % for ``crs_hdr_ctx``
+     - 25 % for ``crs_hdr_ctx`` and ``crs_hdr_dec``
      - the context has 4,258 ports, mostly H inputs, and at 40 % its die
-       edge has room for only 3,804 pins
+       edge has room for only 3,804 pins. The decoder, which contains two
+       contexts, is given the same value.
    * - ``DIE_AREA``, ``CORE_AREA``, ``MACRO_PLACEMENT_TCL``
      - 330 µm by 250 µm and ``syn/crs_delay_buffer_macros.tcl`` for
        ``crs_delay_buffer``
@@ -707,52 +775,7 @@ Layout settings
      - the runs share the machine with other jobs
    * - ``VERILOG_TOP_PARAMS``
      - ``PNR_PARAMS_<unit>`` when set, otherwise the synthesis parameters
-     - fewer symbols a beat for the large units, see below
-
-.. list-table:: Layout parameters
-   :header-rows: 1
-
-   * - Unit
-     - Overrides
-   * - ``crs_rx_front``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``N_MAX`` 1023
-   * - ``crs_syndrome``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 8, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``CTX_W`` 61, ``OUT_GAP`` 11 (t = 4)
-   * - ``crs_rx_out``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4 (the first four of the
-       21 corrections of a descriptor are applied)
-   * - ``crs_chien_forney``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``T_LIMIT`` 2, ``REPLAY_LATENCY`` 64, ``TAGS`` 8, ``PICKS`` 1 (locators
-       of degree 2 at most, single codewords and 2-way blocks, 35,887 cells)
-   * - ``crs_encoder``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 8, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``PAR`` 4 (t = 2, 27,427 cells)
-   * - ``crs_lrs_select``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 16, ``ETA_MAX`` 2, ``SLOTS`` 2 (lists for
-       interleave depths up to 2)
-   * - ``crs_bm``
-     - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 8, ``STAGES`` 3,
-       ``ITER_PER_STAGE`` 4, ``CTX_W`` 61 (t = 4, the code limit of the block
-       is t = 16)
-   * - ``crs_hdr_ctx``
-     - ``BITS`` 160 (rows of 160 bits instead of 384, all 24 rows)
-   * - ``crs_hdr_dec``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 18,
-       ``HDR_BITS`` 32 (every code over GF(2^2) and GF(2^3), two sequences)
-   * - ``crs_chase``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 63, ``ETA_MAX`` 1,
-       ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1, ``PAR`` 4, ``FIFO_DEPTH`` 2,
-       ``CONTEXTS`` 2 (t = 2, 34,544 cells)
-   * - ``crs_regs``
-     - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10,
-       ``HDR_ROWS`` 24, ``HDR_BITS`` 64, ``HDR_SEQS`` 2 (extension limits of
-       two sequences a bank)
-   * - ``crs_soft_queue``
-     - ``CORR_LIMIT`` 4 (the first four corrections of every stored word)
-   * - ``crs_delay_buffer``, ``crs_chase_lane``
-     - as for synthesis (full size)
+     - smaller sizes for the large units (section Layout)
 
 Macro placement of the delay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -798,19 +821,19 @@ zero. ``make pnr`` fails when any unit fails or was not run.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is from ``make -C syn pnr-<unit>`` on the RTL of the
-commit in the table, with 3 threads (2 for the runs on 1016df6, the RTL with
-symbol interleaving), and from the table that ``syn/pnr_summary.sh`` prints.
-Commit 5b2a7af is the last change of the RTL of
-the earlier units, the package and the shared modules before their runs, and
-that RTL stayed the same until the interleave depth entered the shared
-package. ``crs_rx_front``, ``crs_rx_out`` and ``crs_syndrome``
-were laid out with the port delays referenced to the clock port, before the
-change described in section Constraints. Slack is from ``syn/pnr_sta.tcl`` on
-the routed design with extracted parasitics. Cells after routing are the
-standard cells of the final design, hold buffers and clock buffers included.
-Run time is the sum of the logged flow steps on a machine shared with other
-builds (load 12 to 38 on 8 cores), and peak memory is the largest of any step.
+Every figure below is from ``make -C syn pnr-<unit>`` on the RTL of the commit
+in the table, with 3 threads (2 for the runs on 1016df6, the RTL with symbol
+interleaving), and from the table that ``syn/pnr_summary.sh`` prints. Commit
+5b2a7af is the last change of the RTL of the earlier units, the package and the
+shared modules before their runs, and that RTL stayed the same until the
+interleave depth entered the shared package. The runs of ``crs_rx_front``,
+``crs_rx_out`` and ``crs_syndrome`` on 5b2a7af were laid out with the port
+delays referenced to the clock port, before the change described in section
+Constraints. Slack is from ``syn/pnr_sta.tcl`` on the routed design with
+extracted parasitics. Cells after routing are the standard cells of the final
+design, hold buffers and clock buffers included. Run time is the sum of the
+logged flow steps on a machine shared with other builds (load 12 to 38 on 8
+cores), and peak memory is the largest of any step.
 
 .. list-table:: Results of ``make pnr`` (``make -C syn pnr-<unit>``)
    :header-rows: 1
@@ -1170,9 +1193,10 @@ to pass under the current one.
 
 ``crs_bm`` was the first unit laid out with the ports timed against its own
 flop (``g_stage[0].busy``). Its only size parameter, ``PAR``, is the code
-limit 2t, so the reduced build corrects at most 4 errors. The three stages and
-the iteration path are kept, and the Omega evaluator takes four products a
-cycle instead of two, so its path is longer than in the block. The first
+limit 2t, so its layout corrects at most 4 errors. The three stages and the
+iteration path are kept. On the RTL of these runs the Omega evaluator took four
+products a cycle instead of two, so its path was longer than in the block. It
+now keeps t coefficients and takes one product a cycle at ``PAR`` 8. The first
 attempt routed with no DRC violation and met setup at both corners, with the
 worst path from ``g_stage[0].state[218]`` to ``g_stage[0].state[247]`` at WC
 (+807 ps). It missed hold at BC on 51 endpoints by up to 3.4 ps, and the five
@@ -1193,25 +1217,15 @@ least +87 ps, both from ``rst_n``.
 
    * - Unit
      - Reason
-   * - ``crs_rx_front``, ``crs_syndrome``, ``crs_chien_forney``,
-       ``crs_lrs_select``, ``crs_chase`` with ``crs_chase_lane``,
-       ``crs_rx_out``, ``crs_encoder``, ``crs_regs``, ``crs_soft_queue``
-     - not run on the current RTL, because symbol interleaving is being added
-       to each of them. The earlier runs of ``crs_rx_front``, ``crs_rx_out``
-       and ``crs_syndrome`` are on RTL before the interleave depth entered
-       the shared package, and under the earlier port constraints. The layout
-       parameters of ``crs_chase`` (one lane) and ``crs_regs`` (H banks of 24
-       rows of 64 bits, 59,743 cells at the reduced gate-level parameters)
-       are set but have not been run.
+   * - ``crs_chien_forney``, ``crs_lrs_select``, ``crs_chase`` (flat, with
+       its lane), ``crs_regs``, ``crs_soft_queue``
+     - the layout parameters are set but have not been run
    * - ``crs_hdr_dec``
-     - the layout parameters are set but have not been run. Flat with two
-       contexts over H banks of 18 rows of 32 bits the unit maps to 32,798
-       cells with a worst setup slack of +755 ps at WC, inside a context (the
-       flow's ``synth`` step and ``syn/sta.tcl`` at ``PNR_PARAMS_crs_hdr_dec``
-       on commit 638edcd). Over banks of 24 rows of 64 bits it maps to 59,367
-       cells (+574 ps), and on commit 2b7fc69, with the stages around the
-       contexts sized by the package's 63 symbols, 16 sequences and 384 bits,
-       to 186,261 cells
+     - the layout parameters are set but have not been run. After synthesis
+       at them the worst setup slack is +755 ps at WC, inside a context, and
+       over banks of 24 rows of 64 bits it is +574 ps (the flow's ``synth``
+       step and ``syn/sta.tcl`` at ``PNR_PARAMS_crs_hdr_dec`` on commit
+       638edcd)
 
 Gate-level checks
 -----------------
@@ -1219,13 +1233,13 @@ Gate-level checks
 The gate-level checks run on a reduced build of ``crs_rsfec_top``. The
 netlist of the small build (2,112,931 cells) needed more than 13 GB in
 Verilator and 15 GB in Icarus before the first simulated cycle (section Small
-netlist), so the reduced build takes less of every part whose size does not
+netlist runs), so the reduced build takes less of every part whose size does not
 follow from the field alone: the beat, the code limit, the codeword length,
 the interleave depth, the Chase lanes and queue, the replay of the root
 search and the header contexts and banks. Every one of these is a top-level
 parameter whose default is the shipped value, so the shipped RTL and its
 tests do not change. The size limits of the interface specification (section
-Builds) make the register block refuse every profile and H bank that the
+Size limits) make the register block refuse every profile and H bank that the
 reduced build cannot decode.
 
 .. list-table:: Reduced build
@@ -1240,9 +1254,9 @@ reduced build cannot decode.
    * - ``BEAT_SYMS``
      - 16
      - 4
-   * - ``N_MAX``, ``RESET_N``, ``RESET_K``
-     - 255, 255, 223
-     - 63, 63, 55
+   * - ``N_MAX``, ``RESET_N``, ``RESET_K``, ``RESET_TAG``
+     - 255, 255, 223, 0
+     - 63, 63, 55, 0
    * - ``ETA_MAX``
      - 4
      - 1
@@ -1275,25 +1289,30 @@ few stages of at most ``CW_MIN_CYCLES`` iterations as they fit, which is one
 stage of 8 at t = 4 and three of 11 at t = 16, and its error evaluator keeps t
 coefficients. Below t = 16 a stored word keeps t + ``ETA_MAX`` corrections
 (``CORR_LIMIT`` of ``crs_soft_queue`` and ``crs_rx_out``), which is the most a
-rescue changes, or more when a header mask of ``HDR_BITS`` bits needs them,
-so the reduced build keeps 5. ``ILV_LIMIT`` sets the lists of
-``crs_lrs_select`` (``SLOTS``), and ``HDR_CONTEXTS`` the sequences that a bank
-accepts (``HDR_SEQS`` of ``crs_regs``).
+rescue changes, or more when a header mask of ``HDR_BITS`` bits needs them.
+The reduced build keeps 5, whose 100 bits also hold a mask of 64 bits.
+``ILV_LIMIT`` sets the lists of ``crs_lrs_select`` (``SLOTS``), and
+``HDR_CONTEXTS`` the sequences that a bank accepts (``HDR_SEQS`` of
+``crs_regs``). The other parameters pass straight to their units:
+``CHASE_LANES``, ``CHASE_QUEUE_DEPTH`` and ``CHASE_CONTEXTS`` to ``LANES``,
+``FIFO_DEPTH`` and ``CONTEXTS`` of ``crs_chase``, and ``CHIEN_REPLAY``,
+``CHIEN_TAGS`` and ``CHIEN_PICKS`` to ``REPLAY_LATENCY``, ``TAGS`` and
+``PICKS`` of ``crs_chien_forney``.
 
 The remaining parameters follow from the traffic that the reduced build
 accepts. One Chase lane is enough only when every pattern has a lane of its
 own, which holds for ``ETA_MAX`` 1, and ``crs_chase_lanes`` stops elaboration
-otherwise. A replay of 64 rows decodes a codeword whose last solver result
-comes at most 56 cycles after its start row. A codeword of 63 symbols spans at
-most 25 rows (16 beats, a split beat and 8 idle cycles), and its solver result
-comes 19 cycles after its end row (6 in ``crs_syndrome`` and 13 in
-``crs_bm``), so ``N_MAX`` 63 keeps 12 cycles of margin. Codewords end at least
-11 cycles apart and wait in the Chase queue from their syndromes to their hard
-result, which the replay delays by about 64 cycles, so about 7 of them wait in
-the 16 entries at most. The four Chase contexts keep the Chase guarantee of
-the interface specification. H rows of 64 bits still hold the (15,9) header
-code over GF(2^4) (60 bits, 24 parity rows), and a bank of the reduced build
-maps only the first two words of each row.
+otherwise. With a replay of 64 rows the last solver result of a codeword must
+come at most 56 cycles after its start row (section Layout). A codeword of 63
+symbols spans at most 25 rows (16 beats, a split beat and 8 idle cycles), and
+its solver result comes 19 cycles after its end row (6 in ``crs_syndrome`` and
+13 in ``crs_bm``), so ``N_MAX`` 63 keeps 12 cycles of margin. Codewords end at
+least 11 cycles apart and wait in the Chase queue from their syndromes to their
+hard result, which the replay delays by about 64 cycles, so about 7 of them
+wait in the 16 entries at most. The four Chase contexts keep the Chase
+guarantee of the interface specification. H rows of 64 bits still hold the
+(15,9) header code over GF(2^4) (60 bits, 24 parity rows), and a bank of the
+reduced build maps only the first two words of each row.
 
 The netlist is built bottom up like the large block. ``make gates-netlist``
 calls ``make -C syn gates-synth``, which synthesizes every unit of
@@ -1302,12 +1321,13 @@ calls ``make -C syn gates-synth``, which synthesizes every unit of
 twelve units as black boxes. ``BUILD=reduced`` selects the overrides
 ``REDUCED_PARAMS_<top>`` of ``syn/config.mk`` and the flow variant
 ``<top>_reduced``. The overrides follow from the top's reduced parameters as
-the large ones do, and ``CTX_W`` 61 and ``LATENCY`` 1012 are the same in every
-build. ``crs_regs`` is given its reset profile as a packed number (4250687 for
-n 63, k 55, t 4, every other field 0), because the flow passes each override
-as one key and one value. The timing runs are skipped in the small and reduced
-builds, since their netlists only feed simulation (``TIMING=1`` runs them).
-``make -C syn gates-synth GATES_BUILD=small`` still builds the small netlist.
+the large ones do, and ``CTX_W`` 61, ``OUT_GAP`` 11 and ``LATENCY`` 1012 are
+the same in every build. ``crs_regs`` is given its reset profile as a packed
+number (4250687 for n 63, k 55, t 4, every other field 0), because the flow
+passes each override as one key and one value. The timing runs are skipped in
+the small and reduced builds, since their netlists only feed simulation
+(``TIMING=1`` runs them). ``make -C syn gates-synth GATES_BUILD=small`` still
+builds the small netlist.
 
 ``syn/gates_join.py`` writes the glue and the fourteen unit netlists to
 ``build/gates/crs_rsfec_top_reduced.v``. A black-box instance keeps the
