@@ -246,3 +246,72 @@ by a reviewer who had only the requirements and the plan.
        ``test_small_framing`` (abort, strobe inside a block and the idle-cycle
        limit of 2-way and 4-way blocks, each followed at once by a block of
        another I and tag, every status slot checked)
+
+Review of the size limits
+-------------------------
+
+The size limits of a build (interface specification, section Size limits) and
+the reduced build of the gate-level checks were reviewed from the interface
+specification and the implementation document alone, after their RTL had been
+written. Rows marked open are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The reduced build with ``ILV_LIMIT`` 2 (or ``N_MAX`` 255) and the
+       64-row replay of ``crs_chien_forney``: a 2-way block of n = 63 spans
+       41 rows, and its last solver result comes after the 56 cycles that the
+       replay covers. The replay, tag, pick and Chase queue parameters are
+       not tied to the limits that the register block checks.
+     - high (a build that elaborates and decodes wrongly)
+     - Open. The relations hold for the shipped builds and for the reduced
+       build as given, whose parameters are argued in the implementation
+       document, section Gate-level checks. Elaboration checks of each
+       relation are not written yet.
+     - ``test_top_limits.py`` and ``dv/gates/run_top.py --rtl`` (the reduced
+       build as given only)
+   * - A reset profile with n below 11·W, above ``N_MAX`` or with an odd
+       n − k elaborates, and the block resets into a profile that a
+       ``COMMIT`` would refuse.
+     - high (on a build given such reset values)
+     - Open. Only t = (``RESET_N`` − ``RESET_K``)/2 ≤ ``T_LIMIT`` stops
+       elaboration. The shipped and reduced reset profiles pass every commit
+       rule.
+     - ``test_top_limits.py::test_elaboration_reset_t_limit`` (the t rule)
+   * - A header that is aborted (nine idle cycles, or a strobe inside it)
+       has no row in the table of the edges at which a header stops holding
+       its bank, so a later write to that bank has no specified outcome.
+     - medium (unspecified)
+     - Open. The release edge of an aborted header is not specified or
+       tested.
+     - none
+   * - A write to ``LIMIT_y`` with y at or above ``HDR_CONTEXTS`` on a valid
+       or in-use bank: one rule says it completes without error and is not
+       kept, another that such writes complete with PSLVERR.
+     - medium (unspecified)
+     - Open. The tests avoid this case.
+     - none
+   * - After ``presetn`` the bank contents are said to be kept, while the
+       register map gives every register a reset value of zero.
+     - low (contradiction)
+     - Open.
+     - none
+   * - The reduced build's headers change up to 60 bits, more symbols than
+       its t + ``ETA_MAX`` = 5 corrections a stored word.
+     - none (the documents did not say what a stored correction holds)
+     - No change to the design. A header mask shares the bits of the
+       corrections of its stored word, and five 20-bit corrections hold its
+       64 bits.
+     - ``dv/gates/run_top.py --rtl`` and ``test_top_limits.py::test_reduced_traffic``
+       (headers of the (15,9) code on the reduced build against the model)
+   * - ``BUILD`` shows ``N_MAX``, ``ETA_MAX`` and ``PAR_MAX`` but none of the
+       interleave and H bank limits, so software finds them only by refusals.
+     - low
+     - None. The requirements ask for no such register, and every refusal is
+       specified.
+     - ``test_top_limits.py::test_reduced_registers`` (``BUILD``)

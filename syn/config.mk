@@ -116,10 +116,11 @@ PNR_PARAMS_crs_soft_queue = CORR_LIMIT 4
 # and the rank, pick and output selects are narrower.
 PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 2 SLOTS 2
 
-# 97,619 cells at t = 16, 30,797 at t = 4. The only size parameter is the
-# code limit, so this build corrects fewer errors than the block. The three
-# stages and the iteration path stay, and the evaluator takes four products a
-# cycle instead of two, so its path is longer than in the block.
+# 97,619 cells at t = 16, 30,797 at t = 4 before the error evaluator was
+# sized by the parity count (not synthesized since). The only size parameter
+# is the code limit, so this build corrects fewer errors than the block. The
+# three stages and the iteration path stay, and the evaluator keeps t
+# coefficients.
 PNR_PARAMS_crs_bm = GF_M 10 GF_POLY 1033 PAR 8 STAGES 3 ITER_PER_STAGE 4 CTX_W 61
 
 # 63,910 cells at 384 bits a row. The search, the parity sum

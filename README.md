@@ -11,9 +11,9 @@ Version 1.0 has every feature of the first release and no known data
 corruption or hang. Symbol interleaving across two or four codewords, the
 first item of the later work, has been added since, in both directions, and
 passes its top-level tests. Sign-off is not complete: layout (`make pnr`) has
-passed for only some units under the current port constraints, and of the
-gate-level checks, run on a reduced build, only the reset check has passed,
-on the RTL before interleaving (see Known issues).
+passed for only some units under the current port constraints (see Known
+issues). Both gate-level checks run on a reduced build of the top, whose size
+limits are top-level parameters.
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
@@ -64,6 +64,11 @@ on the RTL before interleaving (see Known issues).
   and Chase decoded on its own, and the block's last beat carries one status
   per codeword. The encoder interleaves message blocks of I·k symbols and the
   parity of all I codewords at full rate.
+- Size limits as top-level parameters whose defaults are the shipped builds
+  (largest t, largest interleave depth, header contexts and H bank size, and
+  the Chase and root-search queues). A build with lower limits refuses through
+  APB every profile and H bank that it cannot decode. The reduced build of the
+  gate-level checks uses them.
 - Profiles committed through APB4 and adopted at codeword boundaries, tags
   carried by every codeword, counters, sticky interrupt status and a C register
   header (`include/crs_rsfec_regs.h`).
@@ -86,19 +91,23 @@ expected on PATH. `JOBS` sets the number of parallel jobs of every target and
 defaults to the number of cores.
 
 Each bench is built once per parameter set and shared by all tests that use
-it. The two top-level builds (large and small) are made first, each beside a
-long unit bench, and the other items follow, longest first, from the estimates
-in `dv/conftest.py`. A top-level item is placed only where its worker will
-find its build finished. The top-level benches and the unit benches whose tests
-reach only ports make only the toplevel's ports visible to VPI, so Verilator
-optimizes everything below them, and the top-level C++ is compiled at `-O1`.
+it. The two shipped top-level builds (large and small) are made first, their
+C++ compiled with as many jobs as `JOBS` allows, and every other bench
+builds and runs at a lower priority (`nice -n 10`). The other items follow,
+longest first, from the CPU-time estimates in `dv/conftest.py`, and a
+top-level item is placed only where its worker will find its build finished.
+The top-level benches and the unit benches whose tests reach only ports make
+only the toplevel's ports visible to VPI, so Verilator optimizes everything
+below them, and every bench's C++ is compiled at `-O1`, except the Chase
+engine benches, which set their own options.
 The small Chase engine benches also make public the internal strobes that their
 tests watch. The large one keeps every signal public, because with only those
 strobes its C++ grows by half and compiles longer than its faster run saves.
 The Verilator run-time library is compiled once for each set of compiler
 options and copied into the other benches (`dv/common/objcache.py`), and a
 rebuild recompiles only the C++ files that Verilator changed. Every bench but
-the large top-level build is built with Verilator line and user coverage, and
+the large and reduced top-level builds is built with Verilator line and user
+coverage, and
 every run leaves its own data file, so `make coverage` only merges and reports
 the data of the last `make test`. Without the large top-level build's data the
 report of a full run had the same lines and cover points and two fewer
@@ -113,8 +122,8 @@ Every bench starts from Verilator's random initial state with seed 1, and
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/verilator.vlt` |
-| `make elab` | Yosys with slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net, checking the netlist before any clean-up so that logic without a load is checked too |
+| `make lint` | Verilator `-Wall` and slang on the large, small and reduced builds, waivers with reasons in `rtl/lint/verilator.vlt` |
+| `make elab` | Yosys with slang elaborates the three builds and fails on a latch, a combinational loop, an undriven or a multiply driven net, checking the netlist before any clean-up so that logic without a load is checked too |
 | `make lint-elab` | the steps of `make lint` and `make elab` together |
 | `make test` | unit benches, model self-tests and top-level cocotb tests, directed and random on fixed seeds, with the bound checkers' assertions on and coverage collected |
 | `make coverage` | merges the coverage of the last `make test` and reports lines and branches per unit of the shipped RTL and the hits of every cover point of the bound checkers; fails on an unhit cover point and on a unit under 90% of lines or branches that is not a listed miss |
@@ -169,6 +178,9 @@ the RTL the run used:
 | `crs_delay_buffer` (macros placed by script, second attempt) | full size, 10 macros | a60eada | 14,111 / not reached | not reached (+606 ps estimated after global routing) | +1.0 ps after clock tree synthesis, +20.0 ps after global routing, both estimated | not reached | no, detailed routing stopped by the out-of-memory killer | 56 min to global routing, 39 min of stopped routing | 10.0 GB (stopped routing) |
 | `crs_bm` (third run, 61-bit context) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | a60eada | 30,786 / not reached | not reached | not reached | not reached | no, detailed routing stopped by the out-of-memory killer | 146 min in all | 8.9 GB (stopped routing) |
 | `crs_encoder` (first attempt, stopped) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 612a56b | 27,427 / not reached | not reached (+668 ps estimated after global routing) | +20.1 ps estimated after global routing | not reached | no, stopped in detailed routing | 70 min to global routing | 6.6 GB (stopped routing) |
+| `crs_lrs_select` | `BEAT_SYMS` 16, `ETA_MAX` 2, `SLOTS` 2 | 64323d0 | 31,945 / 31,927 | +589 / +1,125 ps | +65 / +16 ps | 0 | yes | 78 min, detailed routing restarted once from global routing | 11.2 GB |
+| `crs_encoder` (second attempt) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 64323d0 | 27,427 / 28,698 | +719 / +1,234 ps | +12 / −9.4 ps, 104 endpoints at BC, all write-data pins of the delay-line macros | 0 | yes | 46 min | 9.1 GB |
+| `crs_soft_queue` (first attempt, stopped) | `CORR_LIMIT` 4 | 64323d0 | 30,564 / not reached | not reached | not reached | not reached | no, stopped in detailed routing at 11.2 GB to keep two runs within memory | 40 min | 11.2 GB (stopped routing) |
 | `crs_hdr_ctx` | `BITS` 160 | 5ceca4d | 30,955 / not reached | not reached (+310 ps estimated after placement) | not reached | not reached | no | 82 min to the end of placement | 0.9 GB |
 
 The rows marked with the earlier port constraints timed the ports against
