@@ -1033,6 +1033,52 @@ cores), and peak memory is the largest of any step.
      - 70 to global routing, 27 of stopped routing
      - 6.6 (stopped routing)
      - own flop
+   * - ``crs_lrs_select``
+     - ``BEAT_SYMS`` 16, ``ETA_MAX`` 2, ``SLOTS`` 2
+     - 64323d0
+     - 31,945
+     - 31,927
+     - +589 / +1,125
+     - +65 / +16
+     - 0
+     - yes
+     - 78, detailed routing restarted once from global routing
+     - 11.2
+     - own flop
+   * - ``crs_encoder`` (second attempt)
+     - ``BEAT_SYMS`` 8, ``PAR`` 4
+     - 64323d0
+     - 27,427
+     - 28,698
+     - +719 / +1,234
+     - +12 / −9.4, 104 endpoints at BC
+     - 0
+     - yes
+     - 46
+     - 9.1
+     - own flop
+   * - ``crs_soft_queue`` (first attempt, stopped)
+     - ``CORR_LIMIT`` 4
+     - 64323d0
+     - 30,564
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - no, stopped in detailed routing to keep one routing at a time
+     - about 45, 17 of them in detailed routing
+     - 11.2 (stopped routing)
+     - own flop
+
+The second attempt of ``crs_encoder`` fails hold at the BC corner on 104
+endpoints, every one a write-data pin (``wd_in``) of the delay-line macros of
+``u_insert``. The paths run from the flops of the write pipeline through one
+hold buffer into the macro, whose clock pin the tree reaches about 27 ps later
+than the flops, against a library hold time of 50 ps, and end 9.4 ps short.
+This is the failure of the delay buffer's macros in a smaller form, and it is
+the unit's second attempt, so it is listed as a miss. ``crs_lrs_select`` ran
+its detailed routing twice from the same global routing result, because the
+first run was stopped at 10.2 GB while a second layout routed beside it.
 
 The parameters not listed are those of the large build (``GF_M`` 10,
 ``N_MAX`` 1023 and the defaults). The runs of ``crs_rx_front``, ``crs_rx_out``

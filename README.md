@@ -201,11 +201,13 @@ through unchanged and which interleaving widened to 61 bits, and its RTL
 file is the same today.
 
 `make pnr` lays out every unit of the block. `crs_chase` and `crs_hdr_dec`
-are laid out flat, with one Chase lane (`LANES` 1 at `ETA_MAX` 1) and two Fano
-contexts over H banks of 24 rows of 64 bits (`HDR_CONTEXTS` 2, `HDR_ROWS` 24,
-`HDR_BITS` 64), rather than as glue beside `crs_chase_lane` and `crs_hdr_ctx`,
-and `crs_hdr_ctx` is laid out on its own as well, at 160 bits a row. Every
-such parameter defaults to the shipped value.
+are laid out flat rather than as glue beside `crs_chase_lane` and
+`crs_hdr_ctx`: the Chase engine with one lane at t = 2, 4 symbols a beat and
+codewords of up to 63 symbols (34,544 cells), and the header decoder with two
+Fano contexts over H banks of 18 rows of 32 bits (32,798 cells).
+`crs_hdr_ctx` is laid out on its own as well, at 160 bits a row. The layout
+parameters of every unit, which default to the shipped values, are listed in
+the implementation document (section Layout) and in `syn/config.mk`.
 
 Synthesis and layout figures per unit are in the implementation document,
 sections Results and Layout results. The mutant table is
@@ -219,85 +221,64 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 ## Known issues
 
-- Layout (`make pnr`) has passed under the current port constraints, which
-  time the ports against one of the unit's own flops, for `crs_rx_front` on
-  the interleaving RTL (16 symbols a beat), for `crs_rx_out` (four
-  corrections a descriptor) and `crs_syndrome` (t = 4) on the interleaving
-  RTL, and for `crs_bm` at t = 4 (30,797 cells), each at the reduced sizes
-  given in the table above. `make pnr` fails until every
-  unit of `PNR_UNITS` passes, so the layout sign-off is incomplete.
-  - Symbol interleaving added per-codeword state that does not shrink with the
-    beat. Unit parameters whose defaults are the shipped values now bring six
-    of the changed units near the size of a run (implementation document,
-    section Layout): `crs_rx_out` 20,713 cells and `crs_soft_queue` 30,564
-    (four corrections a descriptor), `crs_lrs_select` 31,945 (two codeword
-    slots, eta up to 2), `crs_regs` 30,901 (extension limits of two sequences
-    a bank), `crs_encoder` 27,427 (t = 2), and `crs_syndrome` at t = 4.
-    `crs_rx_out` passes (table above). The first attempt at `crs_encoder`
-    passed clock tree synthesis and global routing with no setup violation
-    (+668 ps estimated) and hold repaired to the 20 ps margin, and was stopped
-    in detailed routing to leave memory to the other runs. `crs_syndrome`
-    passes on its second attempt, at t = 4 (19,366 cells) with the output gap
-    of the block.
-    `crs_soft_queue`, `crs_lrs_select` and `crs_regs` have not been laid out
-    at their new parameters, for lack of time and memory.
-  - `crs_chien_forney` still maps to 99,190 cells at locators of degree 4,
-    `crs_chase` with one lane to 312,491 and `crs_hdr_dec` with two contexts
-    to 186,261, and none of them has been laid out. Further size parameters
-    studied outside this release (a parity limit through the Chase engine,
-    header stages sized by the contexts and the row width, the replay delay
-    and the codewords in flight of the Chien-Forney unit) brought them to
-    69,484, 39,479 and 57,331 cells.
-  - `crs_bm` was laid out again with the 61-bit context of the interleaving
-    RTL, and its detailed routing was stopped by the out-of-memory killer at
-    8.9 GB while three other layouts ran, so its passing layout is still the
-    one with the 57-bit context. Its RTL file is the same.
-  - `crs_delay_buffer` with its macros placed by script is a miss after two
-    attempts, both stopped in detailed routing by the out-of-memory killer
-    while other layouts held memory. The second passed clock tree synthesis
-    with no setup violation and +1.0 ps hold after 376 hold buffers, and
-    global routing with +606 ps setup and +20.0 ps hold after 980 more, on
-    estimated parasitics, where both attempts with the flow's macro placement
-    had stopped on hold at the macros' write pins (−150 ps at best). Its
-    detailed routing reached 10.0 GB in its first iteration. A restart of the
-    route step from the same global routing result, on an otherwise nearly
-    idle machine, reached 13.9 GB in its first iteration and had not finished
-    when these results were written.
-  - `crs_hdr_ctx` (160 bits a row, 30,955 cells) is a miss without a routed
-    figure. Its first start stopped in pin placement, because its 4,258 ports
-    did not fit the die edge at 40 % utilization, and its second, at 25 %, was
-    placed (+310 ps estimated setup slack) but was held in clock tree
-    synthesis and then stopped, so that only one layout ran after the
-    out-of-memory killer had stopped the delay buffer's detailed routing.
-- The gate-level checks run on a reduced build, not on the shipped ones. The
-  small build's netlist (2,112,931 cells, 999,264 of them in the 16 header
-  contexts) held more than 13 GB in Verilator and 15 GB in Icarus without
-  reaching the first simulated cycle on the shared 24 GB machine, and the
-  large build is larger still. The reduced build is the small build (GF(2^8),
-  16 symbols a beat) with `ETA_MAX` 1, one Chase lane, one Fano context and H
-  banks of 24 rows of 64 bits, all set by top-level parameters whose defaults
-  are the shipped values. On the RTL before symbol interleaving its netlist
-  had 731,380 cells (`make gates-netlist`), more than twice the 300,000 aimed
-  at, because the Chase engine without its lanes (133,078 cells) and the
-  header decoder without its contexts (155,254) keep stages sized by the beat
-  and the package's header limits, and from X in Icarus it left reset with
-  every control output known (`make gates-reset`, 20 minutes, 7.5 GB). That
-  netlist has not been rebuilt on the interleaving RTL. A second attempt at a
-  smaller build on the interleaving RTL, at 4 symbols a beat with 8 parity
-  symbols on the hard path, came to 927,499 cells, because the state of the
-  four codeword slots does not shrink with the beat (`crs_chase` 198,846,
-  `crs_chien_forney` 186,113, `crs_encoder` 155,912, `crs_hdr_dec` without its
-  context 154,380), so it was not adopted. Its reset check was stopped while
-  Icarus compiled it at 8.8 GB, and its top-level case was not run, both for
-  lack of free memory beside the layout runs. The top-level case against the
-  model (`make gates-test`) passes on the reduced RTL (`python
-  dv/gates/run_top.py --rtl`) but has no result on the netlist. Verilator was
-  stopped twice by the out-of-memory killer while verilating it (7.1 GB with
-  every signal public, then 4.5 GB with only the ports public), while a
-  layout's detailed routing held 11 GB of the machine, so the netlist has not
-  been compared with the model. The reduced case does not exercise more than
-  one lane, one context or a Chase list longer than one symbol, which only the
-  RTL tests cover.
+- Layout (`make pnr`) has passed under the current port constraints for
+  `crs_rx_front`, `crs_rx_out`, `crs_syndrome` and `crs_lrs_select`, each on
+  its interleaving RTL at the reduced sizes given in the table above, so
+  `make pnr`, which fails until every unit of `PNR_UNITS` passes, fails and
+  the layout sign-off is incomplete. Detailed routing of a unit of about
+  30,000 cells held 9 to 11 GB here, so only one routing ran at a time.
+  - Misses after two attempts: `crs_encoder` (second attempt routed with no
+    DRC violation and setup +719 / +1,234 ps, but hold −9.4 ps at BC on 104
+    endpoints, every one a write-data pin of its delay-line macros, whose
+    50 ps hold time the flow's repair left short), `crs_delay_buffer` with
+    its macros placed by script (both attempts stopped in detailed routing
+    by the out-of-memory killer; the second passed clock tree synthesis with
+    +1.0 ps hold and global routing with +606 ps setup and +20.0 ps hold on
+    estimated parasitics, and a restart of its routing reached 13.9 GB in its
+    first iteration), and `crs_hdr_ctx` at 160 bits a row (30,955 cells; the
+    first start stopped in pin placement at 40 % utilization, the second, at
+    25 %, was placed with +310 ps estimated setup slack and then stopped).
+  - `crs_bm` passed at t = 4 on commit 5b2a7af, with the 57-bit context, but
+    its RTL has changed since (error evaluator sized by the parity count, and
+    comparisons at the width of 2t), so it must be laid out again. A run at
+    the 61-bit context was stopped by the out-of-memory killer at 8.9 GB.
+  - `crs_soft_queue` (30,564 cells) was started once at four corrections a
+    descriptor and stopped in detailed routing at 11.2 GB so that one routing
+    ran at a time, and its RTL has changed since (a header's bit count is
+    kept in a stored word with fewer corrections). `crs_regs` (30,901 cells
+    at two sequences a bank) has not been laid out, and its RTL has changed
+    (the size limits).
+  - `crs_chien_forney` (35,887 cells at t = 2 with a 64-row replay, 8
+    codewords in flight and one root a cycle), `crs_chase` (34,544) and
+    `crs_hdr_dec` (32,798) reach the size of a run with the layout size
+    parameters added in this release, which are above the 30,000 cells
+    aimed at. Their first layouts had not finished when these results were
+    written.
+- The gate-level checks run on a reduced build, not on the shipped ones,
+  because the small build's netlist (2,112,931 cells) held more than 13 GB in
+  Verilator and 15 GB in Icarus without reaching the first simulated cycle,
+  and the large build is larger still. The reduced build (GF(2^8), 4 symbols a
+  beat, n up to 63, t up to 4, single codewords, eta 1, one Chase lane, one
+  Fano context, H banks of 24 rows of 64 bits, a 64-row root-search replay
+  and a 16-entry Chase queue) is set by the size limits and further
+  top-level parameters whose defaults are the shipped builds. Its netlist has
+  306,434 cells (`make gates-netlist`, commit 74a6a97), 2 % above the 300,000
+  aimed at. From X in Icarus it leaves reset with every control output known
+  (`make gates-reset`, 63 s, 3.2 GB). GATES_TEST_RESULT The reduced case does
+  not exercise more than one lane, one context, interleaving or a Chase list
+  longer than one symbol, which only the RTL tests cover.
+- A review of the size limits (design review document, section Review of the
+  size limits) found faults that are not fixed. The replay, tag, pick and
+  Chase queue parameters of a reduced build are not checked against the
+  limits, so a build with, for example, `ILV_LIMIT` 2 and the 64-row replay
+  elaborates and decodes 2-way blocks of 63 symbols wrongly. A reset profile
+  is checked at elaboration only for its t, not for the other commit rules.
+  The edge at which an aborted header stops holding its bank, the outcome of
+  a `LIMIT_y` write above `HDR_CONTEXTS` on a valid or in-use bank, and the
+  bank contents after `presetn` (kept, against a register map that gives zero
+  reset values) are not specified without contradiction, and no test pins
+  them. The shipped builds and the reduced build as given are not affected
+  by the first two.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
