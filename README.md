@@ -12,8 +12,9 @@ corruption or hang. Symbol interleaving across two or four codewords, the
 first item of the later work, has been added since, in both directions, and
 passes its top-level tests. Sign-off is not complete: layout (`make pnr`) has
 passed for only some units under the current port constraints (see Known
-issues). Both gate-level checks run on a reduced build of the top, whose size
-limits are top-level parameters.
+issues). The gate-level checks run on a reduced build of the top, whose size
+limits are top-level parameters: its netlist leaves reset with every control
+output known, but fails the top-level case that its RTL passes.
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
@@ -153,9 +154,9 @@ Every bench starts from Verilator's random initial state with seed 1, and
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, every header exactly as the model, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 84 s with eight jobs | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 36 rows, 24 of the first draw (six left when their lines were removed) and 12 drawn over the interleaving lines: 34 killed, 2 proved equivalent (eqy), none waived, none surviving | `make mutants`, `make mutant-proofs` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,024 of 4,035 lines (99.7%) and 4,790 of 4,837 branches (99.0%); lowest `crs_chien_forney` for lines (98.0%) and `crs_hdr_rank` for branches (95.2%) | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,046 of 4,057 lines (99.7%) and 4,823 of 4,862 branches (99.2%); lowest `crs_chien_forney` for lines (98.0%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 21 of 21 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3) | `make coverage` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, a fresh clone with `CI=true` and an empty `HOME`): about 370 s `make venv` and `make lint-elab`, 4,099 s test (289 passed), about 70 s coverage, 85 s formal, about 770 s mutants, 5,321 s (89 minutes) in all, inside the limit but with 31 minutes to spare; eight cores not measured on this suite (the suite before the changes of the test step took 2,959 s on eight cores shared with synthesis), a miss of the 30 minutes (see Known issues) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores: being measured | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +130 ps (`crs_regs`, an APB read of a counter with its pending increment); `crs_hdr_dec` with its 16 contexts linked +357 ps, `crs_hdr_ctx` alone +431 ps, `crs_chase` with its eight lanes linked +983 ps; linked block (3,691,959 cells, 17 macros) +130 ps, +357 ps register to register, paths through the four synchronized reset nets left to layout | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
@@ -264,7 +265,15 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   top-level parameters whose defaults are the shipped builds. Its netlist has
   306,434 cells (`make gates-netlist`, commit 74a6a97), 2 % above the 300,000
   aimed at. From X in Icarus it leaves reset with every control output known
-  (`make gates-reset`, 63 s, 3.2 GB). GATES_TEST_RESULT The reduced case does
+  (`make gates-reset`, 63 s, 3.2 GB). The top-level case on the netlist
+  (`make gates-test`, 52 minutes and 7.5 GB, nearly all of it verilating
+  and compiling) fails, while the same case passes on the reduced RTL
+  (`python dv/gates/run_top.py --rtl`, also with the macro wrappers that
+  synthesis uses): the first codeword's first output beat is missing (no
+  `m_axis_rx_tvalid` 1,024 cycles after its first input beat), 108 output
+  beats differ from the model, the codeword counter reads 2 instead of 13,
+  and the header is reported corrected where the model has it valid. The
+  cause in the netlist has not been found. The reduced case does
   not exercise more than one lane, one context, interleaving or a Chase list
   longer than one symbol, which only the RTL tests cover.
 - A review of the size limits (design review document, section Review of the
