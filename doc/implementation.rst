@@ -1651,15 +1651,25 @@ commit.
      - 0.7 min, with the bench already built
      - 0.4 GB
    * - ``make gates-reset``
-     - not run on the current netlist, because the machine had 9 to 11 GB
-       available beside two layout runs, below the 12 GB that the run is
-       allowed to start with
-     - not run
-     - not run
+     - passes: every control output 0 or 1 in the 256 cycles after reset
+       (``s_axis_rx_tready`` 1, ``s_axis_tx_tready`` 1, ``apb_pready`` 1,
+       the others 0)
+     - 1.0 min
+     - 3.2 GB
    * - ``make gates-test``
-     - not run on the current netlist, for the same reason
-     - not run
-     - not run
+     - fails: the first payload codeword's first output beat is missing
+       (``m_axis_rx_tvalid`` low 1,024 cycles after its first input beat),
+       108 output beats differ from the model, ``CNT_CW`` reads 2 instead of
+       13, and the header is reported corrected where the model has it
+       valid
+     - 52 min, nearly all of it verilating and compiling
+     - 7.5 GB
+   * - ``python dv/gates/run_top.py --rtl --macros`` (``CRS_ASAP7_MACROS``
+       defined, as in synthesis)
+     - passes, so the macro path of ``crs_ram_sp`` with the behavioural
+       model of the macro matches the model
+     - 0.7 min
+     - 0.4 GB
    * - ``pytest -n 2 dv/tests``
      - the 79 shipped top-level tests pass
      - 13.1 min

@@ -34,6 +34,8 @@ def main():
     parser.add_argument("netlist", type=Path, nargs="?")
     parser.add_argument("cells", type=Path, nargs="*")
     parser.add_argument("--rtl", action="store_true", help="run the case on the RTL instead")
+    parser.add_argument("--macros", action="store_true",
+                        help="with --rtl, map the RAMs to the macro models as synthesis does")
     parser.add_argument("--module", default="top_gates")
     parser.add_argument("--testcase", default="reduced_run")
     args = parser.parse_args()
@@ -41,8 +43,11 @@ def main():
     if args.rtl:
         sources = (runner.filelist("rtl/crs_rsfec.f") + runner.filelist("rtl/crs_rsfec_chk.f")
                    + sorted((DV / "models").glob("*.sv")))
-        runner.run("crs_rsfec_top", args.module, TESTS, sources, "top_reduced", parameters=REDUCED,
-                   testcase=args.testcase, extra_env=ENV, **runner.TOP_OPTIONS)
+        runner.run("crs_rsfec_top", args.module, TESTS, sources,
+                   "top_reduced_macros" if args.macros else "top_reduced", parameters=REDUCED,
+                   testcase=args.testcase, extra_env=ENV,
+                   build_args=["+define+CRS_ASAP7_MACROS"] if args.macros else None,
+                   **runner.TOP_OPTIONS)
         return
 
     if args.netlist is None or not args.cells:
