@@ -1057,6 +1057,19 @@ cores), and peak memory is the largest of any step.
      - 46
      - 9.1
      - own flop
+   * - ``crs_chien_forney``
+     - ``BEAT_SYMS`` 4, ``T_LIMIT`` 2, ``REPLAY_LATENCY`` 64, ``TAGS`` 8,
+       ``PICKS`` 1
+     - d436cb5
+     - 35,887
+     - 36,975
+     - +721 / +1,240
+     - +59 / +17
+     - 0
+     - yes
+     - 69
+     - 10.8
+     - own flop
    * - ``crs_soft_queue`` (first attempt, stopped)
      - ``CORR_LIMIT`` 4
      - 64323d0

@@ -181,6 +181,7 @@ the RTL the run used:
 | `crs_encoder` (first attempt, stopped) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 612a56b | 27,427 / not reached | not reached (+668 ps estimated after global routing) | +20.1 ps estimated after global routing | not reached | no, stopped in detailed routing | 70 min to global routing | 6.6 GB (stopped routing) |
 | `crs_lrs_select` | `BEAT_SYMS` 16, `ETA_MAX` 2, `SLOTS` 2 | 64323d0 | 31,945 / 31,927 | +589 / +1,125 ps | +65 / +16 ps | 0 | yes | 78 min, detailed routing restarted once from global routing | 11.2 GB |
 | `crs_encoder` (second attempt) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 64323d0 | 27,427 / 28,698 | +719 / +1,234 ps | +12 / −9.4 ps, 104 endpoints at BC, all write-data pins of the delay-line macros | 0 | yes | 46 min | 9.1 GB |
+| `crs_chien_forney` | `BEAT_SYMS` 4, `T_LIMIT` 2, `REPLAY_LATENCY` 64, `TAGS` 8, `PICKS` 1 | d436cb5 | 35,887 / 36,975 | +721 / +1,240 ps | +59 / +17 ps | 0 | yes | 69 min | 10.8 GB |
 | `crs_soft_queue` (first attempt, stopped) | `CORR_LIMIT` 4 | 64323d0 | 30,564 / not reached | not reached | not reached | not reached | no, stopped in detailed routing at 11.2 GB to keep two runs within memory | 40 min | 11.2 GB (stopped routing) |
 | `crs_hdr_ctx` | `BITS` 160 | 5ceca4d | 30,955 / not reached | not reached (+310 ps estimated after placement) | not reached | not reached | no | 82 min to the end of placement | 0.9 GB |
 
@@ -223,7 +224,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 ## Known issues
 
 - Layout (`make pnr`) has passed under the current port constraints for
-  `crs_rx_front`, `crs_rx_out`, `crs_syndrome` and `crs_lrs_select`, each on
+  `crs_rx_front`, `crs_rx_out`, `crs_syndrome`, `crs_lrs_select` and
+  `crs_chien_forney`, each on
   its interleaving RTL at the reduced sizes given in the table above, so
   `make pnr`, which fails until every unit of `PNR_UNITS` passes, fails and
   the layout sign-off is incomplete. Detailed routing of a unit of about
@@ -249,12 +251,12 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     kept in a stored word with fewer corrections). `crs_regs` (30,901 cells
     at two sequences a bank) has not been laid out, and its RTL has changed
     (the size limits).
-  - `crs_chien_forney` (35,887 cells at t = 2 with a 64-row replay, 8
-    codewords in flight and one root a cycle), `crs_chase` (34,544) and
-    `crs_hdr_dec` (32,798) reach the size of a run with the layout size
-    parameters added in this release, which are above the 30,000 cells
-    aimed at. Their first layouts had not finished when these results were
-    written.
+  - `crs_chase` (34,031 cells at t = 2, 4 symbols a beat, codewords of up to
+    63 symbols, one lane) and `crs_hdr_dec` (32,798 cells over banks of 18
+    rows of 32 bits) reach the size of a run with the layout size parameters
+    added in this release, above the 30,000 cells aimed at, as does
+    `crs_chien_forney` (35,887, which passes). Their first layouts had not
+    finished when these results were written.
 - The gate-level checks run on a reduced build, not on the shipped ones,
   because the small build's netlist (2,112,931 cells) held more than 13 GB in
   Verilator and 15 GB in Icarus without reaching the first simulated cycle,
