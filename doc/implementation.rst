@@ -1094,9 +1094,10 @@ its detailed routing twice from the same global routing result, because the
 first run was stopped at 10.2 GB while a second layout routed beside it.
 
 The parameters not listed are those of the large build (``GF_M`` 10,
-``N_MAX`` 1023 and the defaults). The runs of ``crs_rx_front``, ``crs_rx_out``
-and ``crs_syndrome`` have no failing endpoint in setup, hold, recovery or
-removal at either corner under the constraints that they were laid out with.
+``N_MAX`` 1023 and the defaults). The runs of ``crs_rx_front``, ``crs_rx_out``,
+``crs_syndrome``, ``crs_lrs_select`` and ``crs_chien_forney`` have no failing
+endpoint in setup, hold, recovery or removal at either corner under the
+constraints that they were laid out with.
 The second attempt of ``crs_bm`` has none under the current constraints, and
 its first attempt failed hold at BC on 51 endpoints, described below.
 
