@@ -87,12 +87,16 @@ LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 CELL_LIBS = $(wildcard $(addprefix $(LIBERTY_DIR)/asap7sc7p5t_,AO_RVT_TT_*.lib.gz INVBUF_RVT_TT_*.lib.gz \
   OA_RVT_TT_*.lib.gz SEQ_RVT_TT_*.lib SIMPLE_RVT_TT_*.lib.gz))
 
-# platform cell models, or with CELLS=liberty one assignment or flop a cell
-ifeq ($(CELLS),liberty)
-CELL_MODELS := build/gates/asap7_cells.v
-else
-CELL_MODELS = $(wildcard $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v)
-endif
+# cell models
+# Icarus runs the platform models, whose tables keep X after reset. Verilator
+# runs one assignment or flop a cell, made from the Liberty files, because with
+# the platform models it lets a DFFASRHQNx1 take the D that another flop has
+# just updated on the same edge, so a chain of reset flops shifts a stage early.
+# CELLS=liberty or CELLS=platform gives both runs the same models.
+PLATFORM_CELLS = $(wildcard $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v)
+LIBERTY_CELLS := build/gates/asap7_cells.v
+RESET_CELLS = $(if $(filter liberty,$(CELLS)),$(LIBERTY_CELLS),$(PLATFORM_CELLS))
+TEST_CELLS = $(if $(filter platform,$(CELLS)),$(PLATFORM_CELLS),$(LIBERTY_CELLS))
 
 gates: gates-reset gates-test
 
@@ -108,17 +112,17 @@ build/gates/asap7_cells.v: $(CELL_LIBS)
 	yosys -q -p "read_liberty -overwrite -ignore_miss_func $(CELL_LIBS); opt_clean; \
 	  write_verilog -noattr $@"
 
-gates-reset: $(GATES_NETLIST) $(filter build/%,$(CELL_MODELS))
-	@test -n "$(CELL_MODELS)" || { echo "no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+gates-reset: $(GATES_NETLIST) $(filter build/%,$(RESET_CELLS))
+	@test -n "$(RESET_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
 	mkdir -p build/gates
 	iverilog -g2012 -o build/gates/reset_x.vvp -s crs_gates_reset_x dv/gates/reset_x.sv \
-	  $(GATES_NETLIST) $(CELL_MODELS) dv/models/fakeram7_256x256.sv
+	  $(GATES_NETLIST) $(RESET_CELLS) dv/models/fakeram7_256x256.sv
 	vvp -n build/gates/reset_x.vvp | tee build/gates/reset_x.log
 	grep -q '^PASS' build/gates/reset_x.log
 
-gates-test: $(GATES_NETLIST) $(filter build/%,$(CELL_MODELS))
-	@test -n "$(CELL_MODELS)" || { echo "no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
-	$(PYTHON) dv/gates/run_top.py $(GATES_NETLIST) $(CELL_MODELS)
+gates-test: $(GATES_NETLIST) $(filter build/%,$(TEST_CELLS))
+	@test -n "$(TEST_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+	$(PYTHON) dv/gates/run_top.py $(GATES_NETLIST) $(TEST_CELLS)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
