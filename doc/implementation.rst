@@ -1670,7 +1670,8 @@ commit.
        the others 0)
      - 1.0 min
      - 3.2 GB
-   * - ``make gates-test``
+   * - ``make gates-test CELLS=platform`` (the platform cell models, the
+       default of the target at the time)
      - fails: the first payload codeword's first output beat is missing
        (``m_axis_rx_tvalid`` low 1,024 cycles after its first input beat),
        108 output beats differ from the model, ``CNT_CW`` reads 2 instead of
@@ -1678,6 +1679,10 @@ commit.
        valid
      - 52 min, nearly all of it verilating and compiling
      - 7.5 GB
+   * - ``make gates-test`` (cell models from the Liberty files)
+     - not finished when these results were written
+     - 
+     - 
    * - ``python dv/gates/run_top.py --rtl --macros`` (``CRS_ASAP7_MACROS``
        defined, as in synthesis)
      - passes, so the macro path of ``crs_ram_sp`` with the behavioural
@@ -1693,6 +1698,24 @@ commit.
        ``lint-verilator-reduced`` 4 s, ``lint-slang-reduced`` 2 s)
      - 5.8 min
      - 5.5 GB
+
+The failure with the platform models comes from the simulator. Each unit's
+netlist was driven in Icarus with the inputs that the unit saw in the passing
+RTL case (recorded at its ports with the macro wrappers of synthesis), and
+every one of the twelve units, ``crs_chase_lane`` and ``crs_hdr_ctx`` matched
+the RTL outputs on every cycle, apart from X in data flops before their first
+load. The same replay in Verilator 5.052 diverges in ``crs_rx_front``, where
+the flop ``accept_s2`` takes the value that ``accept_s1`` receives on the same
+edge. Two chained ``DFFASRHQNx1_ASAP7_75t_R`` cells (a flop with asynchronous
+set and reset, modelled by a sequential table) shift a stage early in
+Verilator and not in Icarus, while two chained ``DFFHQx4_ASAP7_75t_R`` cells
+and every combinational cell of the netlist agree in both. ``make gates-test``
+therefore runs Verilator on the cell models that Yosys writes from the
+Liberty files, with which the replays of ``crs_rx_front`` and ``crs_rx_out``
+match, and ``make gates-reset`` keeps the platform models, whose tables keep
+X after reset as that check needs. ``CELLS=liberty`` or ``CELLS=platform``
+gives both targets the same models. The replays were run with scripts that
+are not part of the repository.
 
 The earlier reduced netlist of 731,380 cells left reset from X in Icarus with
 every control output known (``make gates-reset``, 19.5 minutes, 7.5 GB), and

@@ -14,7 +14,7 @@ passes its top-level tests. Sign-off is not complete: layout (`make pnr`) has
 passed for only some units under the current port constraints (see Known
 issues). The gate-level checks run on a reduced build of the top, whose size
 limits are top-level parameters: its netlist leaves reset with every control
-output known, but fails the top-level case that its RTL passes.
+output known, and its top-level case has no passing result yet.
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
@@ -268,14 +268,20 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   306,434 cells (`make gates-netlist`, commit 74a6a97), 2 % above the 300,000
   aimed at. From X in Icarus it leaves reset with every control output known
   (`make gates-reset`, 63 s, 3.2 GB). The top-level case on the netlist
-  (`make gates-test`, 52 minutes and 7.5 GB, nearly all of it verilating
-  and compiling) fails, while the same case passes on the reduced RTL
-  (`python dv/gates/run_top.py --rtl`, also with the macro wrappers that
-  synthesis uses): the first codeword's first output beat is missing (no
-  `m_axis_rx_tvalid` 1,024 cycles after its first input beat), 108 output
-  beats differ from the model, the codeword counter reads 2 instead of 13,
-  and the header is reported corrected where the model has it valid. The
-  cause in the netlist has not been found. The reduced case does
+  (`make gates-test`) failed with the platform cell models (52 minutes,
+  7.5 GB, nearly all of it verilating and compiling): 108 output beats
+  differed from the model. The cause is the simulator, not the netlist.
+  Verilator 5.052 lets the platform model of the reset flop
+  `DFFASRHQNx1_ASAP7_75t_R` take a D that another flop updates on the same
+  edge, so a chain of such flops shifts a stage early (two chained cells
+  show it, Icarus does not). Every unit's netlist, driven in Icarus with the
+  inputs that the unit saw in the passing RTL case, matched the RTL outputs
+  on every cycle. `make gates-test` therefore now runs Verilator on cell
+  models made from the Liberty files (one assignment or flop a cell), with
+  which the replays of `crs_rx_front` and `crs_rx_out` that had failed match,
+  and `make gates-reset` keeps the platform models in Icarus. The full case
+  on the Liberty models had not finished when these results were written, so
+  the netlist has no passing top-level result yet. The reduced case does
   not exercise more than one lane, one context, interleaving or a Chase list
   longer than one symbol, which only the RTL tests cover.
 - A review of the size limits (design review document, section Review of the
