@@ -1681,8 +1681,8 @@ commit.
      - 7.5 GB
    * - ``make gates-test`` (cell models from the Liberty files)
      - not finished when these results were written
-     - 
-     - 
+     - not finished
+     - not finished
    * - ``python dv/gates/run_top.py --rtl --macros`` (``CRS_ASAP7_MACROS``
        defined, as in synthesis)
      - passes, so the macro path of ``crs_ram_sp`` with the behavioural
