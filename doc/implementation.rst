@@ -1057,6 +1057,19 @@ cores), and peak memory is the largest of any step.
      - 46
      - 9.1
      - own flop
+   * - ``crs_chase``
+     - ``BEAT_SYMS`` 4, ``N_MAX`` 63, ``ETA_MAX`` 1, ``LANES`` 1, ``PAR`` 4,
+       ``FIFO_DEPTH`` 2, ``CONTEXTS`` 2
+     - f3898a9
+     - 34,031
+     - 35,277
+     - +870 / +1,358
+     - +50 / +16
+     - 0
+     - yes
+     - 55
+     - 9.6
+     - own flop
    * - ``crs_chien_forney``
      - ``BEAT_SYMS`` 4, ``T_LIMIT`` 2, ``REPLAY_LATENCY`` 64, ``TAGS`` 8,
        ``PICKS`` 1
@@ -1095,7 +1108,8 @@ first run was stopped at 10.2 GB while a second layout routed beside it.
 
 The parameters not listed are those of the large build (``GF_M`` 10,
 ``N_MAX`` 1023 and the defaults). The runs of ``crs_rx_front``, ``crs_rx_out``,
-``crs_syndrome``, ``crs_lrs_select`` and ``crs_chien_forney`` have no failing
+``crs_syndrome``, ``crs_lrs_select``, ``crs_chien_forney`` and ``crs_chase``
+have no failing
 endpoint in setup, hold, recovery or removal at either corner under the
 constraints that they were laid out with.
 The second attempt of ``crs_bm`` has none under the current constraints, and

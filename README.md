@@ -156,7 +156,7 @@ Every bench starts from Verilator's random initial state with seed 1, and
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 36 rows, 24 of the first draw (six left when their lines were removed) and 12 drawn over the interleaving lines: 34 killed, 2 proved equivalent (eqy), none waived, none surviving | `make mutants`, `make mutant-proofs` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,046 of 4,057 lines (99.7%) and 4,823 of 4,862 branches (99.2%); lowest `crs_chien_forney` for lines (98.0%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 21 of 21 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3) | `make coverage` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores: being measured | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +130 ps (`crs_regs`, an APB read of a counter with its pending increment); `crs_hdr_dec` with its 16 contexts linked +357 ps, `crs_hdr_ctx` alone +431 ps, `crs_chase` with its eight lanes linked +983 ps; linked block (3,691,959 cells, 17 macros) +130 ps, +357 ps register to register, paths through the four synchronized reset nets left to layout | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
@@ -181,6 +181,7 @@ the RTL the run used:
 | `crs_encoder` (first attempt, stopped) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 612a56b | 27,427 / not reached | not reached (+668 ps estimated after global routing) | +20.1 ps estimated after global routing | not reached | no, stopped in detailed routing | 70 min to global routing | 6.6 GB (stopped routing) |
 | `crs_lrs_select` | `BEAT_SYMS` 16, `ETA_MAX` 2, `SLOTS` 2 | 64323d0 | 31,945 / 31,927 | +589 / +1,125 ps | +65 / +16 ps | 0 | yes | 78 min, detailed routing restarted once from global routing | 11.2 GB |
 | `crs_encoder` (second attempt) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 64323d0 | 27,427 / 28,698 | +719 / +1,234 ps | +12 / −9.4 ps, 104 endpoints at BC, all write-data pins of the delay-line macros | 0 | yes | 46 min | 9.1 GB |
+| `crs_chase` | `BEAT_SYMS` 4, `N_MAX` 63, `ETA_MAX` 1, `LANES` 1, `PAR` 4, `FIFO_DEPTH` 2, `CONTEXTS` 2 | f3898a9 | 34,031 / 35,277 | +870 / +1,358 ps | +50 / +16 ps | 0 | yes | 55 min | 9.6 GB |
 | `crs_chien_forney` | `BEAT_SYMS` 4, `T_LIMIT` 2, `REPLAY_LATENCY` 64, `TAGS` 8, `PICKS` 1 | d436cb5 | 35,887 / 36,975 | +721 / +1,240 ps | +59 / +17 ps | 0 | yes | 69 min | 10.8 GB |
 | `crs_soft_queue` (first attempt, stopped) | `CORR_LIMIT` 4 | 64323d0 | 30,564 / not reached | not reached | not reached | not reached | no, stopped in detailed routing at 11.2 GB to keep two runs within memory | 40 min | 11.2 GB (stopped routing) |
 | `crs_hdr_ctx` | `BITS` 160 | 5ceca4d | 30,955 / not reached | not reached (+310 ps estimated after placement) | not reached | not reached | no | 82 min to the end of placement | 0.9 GB |
@@ -224,8 +225,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 ## Known issues
 
 - Layout (`make pnr`) has passed under the current port constraints for
-  `crs_rx_front`, `crs_rx_out`, `crs_syndrome`, `crs_lrs_select` and
-  `crs_chien_forney`, each on
+  `crs_rx_front`, `crs_rx_out`, `crs_syndrome`, `crs_lrs_select`,
+  `crs_chien_forney` and `crs_chase` (flat, one lane), each on
   its interleaving RTL at the reduced sizes given in the table above, so
   `make pnr`, which fails until every unit of `PNR_UNITS` passes, fails and
   the layout sign-off is incomplete. Detailed routing of a unit of about
@@ -251,12 +252,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     kept in a stored word with fewer corrections). `crs_regs` (30,901 cells
     at two sequences a bank) has not been laid out, and its RTL has changed
     (the size limits).
-  - `crs_chase` (34,031 cells at t = 2, 4 symbols a beat, codewords of up to
-    63 symbols, one lane) and `crs_hdr_dec` (32,798 cells over banks of 18
-    rows of 32 bits) reach the size of a run with the layout size parameters
-    added in this release, above the 30,000 cells aimed at, as does
-    `crs_chien_forney` (35,887, which passes). Their first layouts had not
-    finished when these results were written.
+  - The layout size parameters added in this release bring `crs_chien_forney`
+    to 35,887 cells, `crs_chase` to 34,031 and `crs_hdr_dec` to 32,798, above
+    the 30,000 cells aimed at. The first two pass. The first layout of
+    `crs_hdr_dec` (banks of 18 rows of 32 bits, which hold no header code
+    over GF(2^4)) had not finished when these results were written.
 - The gate-level checks run on a reduced build, not on the shipped ones,
   because the small build's netlist (2,112,931 cells) held more than 13 GB in
   Verilator and 15 GB in Icarus without reaching the first simulated cycle,
@@ -327,12 +327,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   count, but a legal bank never has a request refused by it.
 - Each Fano context reads H through two ports so that the wide read stays out
   of the move loop, which makes a context about 44% larger than with one port.
-- `bash .ci/run` takes 89 minutes on two cores (measured) and is not near the
-  30 minutes aimed at on eight. `make test` is 4,099 s of it, and most of that
-  is bench builds: the two top-level builds took 1,283 s and 777 s of one core
-  each, and the Chase engine bench at the large build 697 s. The test step was
-  shortened by compiling the Verilator run-time library once, by making only
-  the watched strobes of the small Chase engine benches public, by ordering
-  the items by their cost, and by leaving the large top-level build without
-  coverage instrumentation. Every cocotb process also spends about 5 s of CPU
-  importing galois and compiling its field code.
+- `bash .ci/run` has not been timed on eight quiet cores. It took 34
+  minutes on eight cores shared with a layout's detailed routing (`JOBS=6`)
+  and 53 minutes on two cores kept free of other jobs, so the 30 minutes
+  aimed at on eight is not shown. Of the 3,402 CPU seconds that `make test`
+  spent on two cores before the size-limit tests were added, the two
+  top-level builds took 990, and every cocotb process spends 5 to 9 s of CPU
+  importing galois and compiling its field code, which is most of the cost of
+  a short top-level item.
