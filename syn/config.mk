@@ -152,8 +152,9 @@ PNR_UTILIZATION_crs_hdr_dec = 25
 # two queues that wait for the hard result and the four contexts with their
 # confidence stores do not shrink with the beat. With 4 parity symbols (PAR 4,
 # t = 2), queues of two entries, two contexts, 4 symbols a beat and codewords
-# of up to 63 symbols it maps to 34,544 cells. The solvers keep their stages
-# with fewer iterations, and the check keeps its 32 links, of which only the
+# of up to 63 symbols it maps to 34,544 cells (34,031 in the synthesis step
+# of its layout run). The solvers keep their stages with fewer iterations,
+# and the check keeps its 32 links, of which only the
 # first four add. The error-value pipeline has one Horner step a locator term,
 # so it is 14 stages shorter. The worst path runs from the read return into the
 # row reader, and the worst between flops is a lane solver's iteration, whose

@@ -206,8 +206,9 @@ file is the same today.
 `make pnr` lays out every unit of the block. `crs_chase` and `crs_hdr_dec`
 are laid out flat rather than as glue beside `crs_chase_lane` and
 `crs_hdr_ctx`: the Chase engine with one lane at t = 2, 4 symbols a beat and
-codewords of up to 63 symbols (34,544 cells), and the header decoder with two
-Fano contexts over H banks of 18 rows of 32 bits (32,798 cells).
+codewords of up to 63 symbols (34,031 cells in its layout run), and the
+header decoder with two Fano contexts over H banks of 18 rows of 32 bits
+(32,798 cells).
 `crs_hdr_ctx` is laid out on its own as well, at 160 bits a row. The layout
 parameters of every unit, which default to the shipped values, are listed in
 the implementation document (section Layout) and in `syn/config.mk`.
