@@ -297,6 +297,14 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   reset values) are not specified without contradiction, and no test pins
   them. The shipped builds and the reduced build as given are not affected
   by the first two.
+- The synthesis results (`make synth`) were not run again after the changes
+  of this release, which leave the shipped builds' behaviour as it was but
+  touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
+  `crs_chase`, `crs_hdr_dec` and the top at their shipped parameters (the
+  size limits, narrower comparisons in the solver, a replay ring that stores
+  only the lane bits of its marks, and stages sized by parameters whose
+  defaults give the earlier sizes). Their rows of the synthesis results are
+  therefore those of the earlier RTL.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
