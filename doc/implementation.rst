@@ -1694,9 +1694,10 @@ commit.
      - 52 min, nearly all of it verilating and compiling
      - 7.5 GB
    * - ``make gates-test`` (cell models from the Liberty files)
-     - not finished when these results were written
-     - not finished
-     - not finished
+     - passes: 10 payload codewords with corrections, the rescue and the
+       header equal to the model
+     - 55 min, nearly all of it verilating and compiling
+     - 6.0 GB
    * - ``python dv/gates/run_top.py --rtl --macros`` (``CRS_ASAP7_MACROS``
        defined, as in synthesis)
      - passes, so the macro path of ``crs_ram_sp`` with the behavioural

@@ -14,7 +14,7 @@ passes its top-level tests. Sign-off is not complete: layout (`make pnr`) has
 passed for only some units under the current port constraints (see Known
 issues). The gate-level checks run on a reduced build of the top, whose size
 limits are top-level parameters: its netlist leaves reset with every control
-output known, and its top-level case has no passing result yet.
+output known and passes its top-level case against the model.
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
@@ -156,6 +156,8 @@ Every bench starts from Verilator's random initial state with seed 1, and
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 36 rows, 24 of the first draw (six left when their lines were removed) and 12 drawn over the interleaving lines: 34 killed, 2 proved equivalent (eqy), none waived, none surviving | `make mutants`, `make mutant-proofs` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,046 of 4,057 lines (99.7%) and 4,823 of 4,862 branches (99.2%); lowest `crs_chien_forney` for lines (98.0%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 21 of 21 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3) | `make coverage` |
+| reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
+| reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +130 ps (`crs_regs`, an APB read of a counter with its pending increment); `crs_hdr_dec` with its 16 contexts linked +357 ps, `crs_hdr_ctx` alone +431 ps, `crs_chase` with its eight lanes linked +983 ps; linked block (3,691,959 cells, 17 macros) +130 ps, +357 ps register to register, paths through the four synchronized reset nets left to layout | `make synth` |
 
@@ -280,9 +282,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   on every cycle. `make gates-test` therefore now runs Verilator on cell
   models made from the Liberty files (one assignment or flop a cell), with
   which the replays of `crs_rx_front` and `crs_rx_out` that had failed match,
-  and `make gates-reset` keeps the platform models in Icarus. The full case
-  on the Liberty models had not finished when these results were written, so
-  the netlist has no passing top-level result yet. The reduced case does
+  and `make gates-reset` keeps the platform models in Icarus. On them the
+  case passes on the netlist: ten payload codewords with corrections, one
+  Chase rescue and one header decode, equal to the model (`make gates-test`,
+  55 minutes, 6.0 GB). No test guards against the simulator fault itself.
+  The reduced case does
   not exercise more than one lane, one context, interleaving or a Chase list
   longer than one symbol, which only the RTL tests cover.
 - A review of the size limits (design review document, section Review of the
