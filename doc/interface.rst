@@ -85,9 +85,16 @@ decodes exactly as a shipped build would.
        to 384
 
 Every profile has at most ``PAR_MAX`` = 2·``T_LIMIT`` parity symbols (32, with
-t at most 16, on the shipped builds). The reset profile must have t =
-(``RESET_N`` − ``RESET_K``)/2 of at most ``T_LIMIT``, and elaboration stops
-otherwise.
+t at most 16, on the shipped builds). Software reads every limit from the
+``BUILD`` and ``LIMITS`` registers, so it can tell what a build refuses.
+
+The reset profile (``RESET_N``, ``RESET_K``, t = (``RESET_N`` − ``RESET_K``)/2,
+I = 1, eta 0, no H bank) must pass every rule of a commit (see Profiles), and
+elaboration stops otherwise. Elaboration also stops, with a message that names
+the relation, when a unit parameter that the top derives from the limits or
+takes from its own parameters (the replay of the root search, its codewords in
+flight and root picks, and the Chase queue and contexts) cannot serve every
+profile that the register block accepts.
 
 Code definition
 ---------------
@@ -665,6 +672,11 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - ``BUILD``
      - RO
      - [9:0] ``N_MAX``, [14:12] ``ETA_MAX``, [21:16] ``PAR_MAX`` (2·``T_LIMIT``)
+   * - 0x008
+     - ``LIMITS``
+     - RO
+     - [2:0] ``ILV_LIMIT``, [12:8] ``HDR_CONTEXTS``, [20:16] ``HDR_ROWS``,
+       [31:23] ``HDR_BITS``
    * - 0x010
      - ``PROF_NK``
      - RW
@@ -740,8 +752,9 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - see H bank registers
 
 Reset values are zero except the shadow profile and both current profiles, which
-reset to the reset profile (hbank none, soft off, eta 0, I = 1, t = (n − k)/2).
-``COMMIT`` and ``CNT_CLEAR`` read as zero.
+reset to the reset profile (hbank none, soft off, eta 0, I = 1, t = (n − k)/2),
+and the H bank words other than ``CTRL``, which have no reset value (see H bank
+registers). ``COMMIT`` and ``CNT_CLEAR`` read as zero.
 
 H bank registers
 ~~~~~~~~~~~~~~~~
@@ -783,8 +796,9 @@ with PSLVERR.
      - [12:0] L_y
 
 Unused bits read as zero. On a build with ``HDR_CONTEXTS`` below 16, ``LIMIT_y``
-for y at or above ``HDR_CONTEXTS`` reads as zero and a write to it completes
-without error and is not kept. The bank check is computed from the stored
+for y at or above ``HDR_CONTEXTS`` reads as zero and keeps nothing. A write to
+it follows the rules of every other descriptor word: it completes with PSLVERR
+while the bank is in use or valid, and without error otherwise. The bank check is computed from the stored
 descriptor words in a four-cycle pipeline. A write to ``CTRL`` in the four cycles
 after a write to a descriptor word of the same bank (``CODE`` to ``LIMIT_y``), or
 after reset, waits until the check covers the current contents: it has up to three wait states when it
@@ -830,9 +844,11 @@ does not, unless something else holds the bank.
 
 Every write to a bank in use completes with PSLVERR and changes nothing. While
 a bank is valid, writes to its rows and descriptor words complete with PSLVERR, and ``CTRL`` can
-clear valid when the bank is not in use. ``presetn`` clears both valid bits and
-keeps the contents. A header search in flight survives ``presetn`` and keeps its
-bank in use.
+clear valid when the bank is not in use. The rows and descriptor words of a bank
+have no reset value. ``presetn`` clears both valid bits and keeps every row and
+descriptor word, so a read after ``presetn`` returns what was last written, and
+their contents after power-up are undefined until written. A header search in
+flight survives ``presetn`` and keeps its bank in use.
 
 Counters are 32 bits and saturate at 2^32 − 1. They count at release, from the
 ``m_axis_rx`` beat that carries the event, and a beat can add to several
