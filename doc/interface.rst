@@ -839,6 +839,9 @@ does not, unless something else holds the bank.
      - L + 6
    * - overrun
      - L + 5
+   * - aborted, by a strobe whose beat is accepted at edge A or in its ninth
+       idle cycle, which ends at edge A
+     - A + 5
    * - any, with ``rst_n`` first sampled low at an earlier edge R
      - R
 
