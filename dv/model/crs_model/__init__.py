@@ -1,4 +1,4 @@
-from . import channel, chase, pcs
+from . import channel, chase, erasure, pcs
 from .build import CW_GAP_MAX, CW_MIN_CYCLES, LATENCY, PAR_MAX, Build
 from .chase import Candidate, ChaseResult, chase_decode
 from .profile import Profile
@@ -14,6 +14,6 @@ __all__ = [
     "Build", "Profile", "RsCode", "DecodeResult", "RxModel", "RxOut", "TxModel", "RegModel",
     "pack_rx_tuser", "unpack_rx_tuser", "pack_tx_tuser", "unpack_tx_tuser", "pack_rx_in_tuser",
     "unpack_rx_in_tuser", "pack_rx_tdata", "unpack_rx_tdata", "pack_symbols", "unpack_symbols",
-    "channel", "pcs", "CW_GAP_MAX", "CW_MIN_CYCLES", "LATENCY", "PAR_MAX",
+    "channel", "erasure", "pcs", "CW_GAP_MAX", "CW_MIN_CYCLES", "LATENCY", "PAR_MAX",
     "chase", "chase_decode", "ChaseResult", "Candidate",
 ]

@@ -94,6 +94,89 @@ def chase_decode(code, received, levels, eta, exhaustive=False):
                        lrs, second, decodes, candidates)
 
 
+@dataclass
+class ErasureChaseResult(ChaseResult):
+    erasures: list = field(default_factory=list)
+    used: bool = False
+
+
+def lrs_lists(confidence, marks, eta):
+    """The eta least reliable unmarked symbols and the eta least reliable marked ones."""
+    order = sorted(range(len(confidence)), key=lambda j: (confidence[j], j))
+    unmarked = [j for j in order if not marks[j]][:eta]
+    marked = [j for j in order if marks[j]][:eta]
+    return unmarked, marked
+
+
+def lrs_choice(confidence, marks, eta, used):
+    """The list a codeword's Chase decode takes at its end."""
+    unmarked, marked = lrs_lists(confidence, marks, eta)
+    if used:
+        return unmarked
+    return sorted(unmarked + marked, key=lambda j: (confidence[j], j))[:eta]
+
+
+
+def chase_erasures(code, received, levels, eta, marks, used, exhaustive=False):
+    """Chase decode of a word with mark bits whose errors-and-erasures hard decode failed.
+
+    With the erasures used, the flips come from the unmarked symbols, each flip enters the
+    Forney syndromes as its own syndromes times Gamma, and erasures cost nothing in the score.
+    Otherwise the word is decoded as if it carried no marks, on its stored confidences.
+    """
+    m = code.build.m
+    received = [int(s) for s in received]
+    levels = np.asarray(levels, dtype=np.int64)
+    if len(received) != code.n or levels.size != code.n * m or len(marks) != code.n:
+        raise ValueError(f"a codeword holds {code.n} symbols, {code.n * m} levels and {code.n} marks")
+    eta = min(eta, code.n)
+    confidence = symbol_confidences(levels, m).tolist()
+    erasures = [j for j, bit in enumerate(marks) if bit] if used else []
+    lrs = lrs_choice(confidence, marks, eta, used)
+    second = second_best([received[j] for j in lrs], levels.reshape(-1, m)[lrs], m) if lrs else []
+
+    # context of the codeword
+    gamma = code.erasure_locator(erasures)
+    forney = code.forney_syndromes(code.syndromes(received), gamma)
+    steps = [code.forney_syndromes(code.flip_syndromes(j, received[j] ^ s), gamma)
+             for j, s in zip(lrs, second)]
+
+    best = None
+    decodes = 0
+    candidates = []
+    for pattern in range(1, 1 << len(lrs)):
+        bits = [i for i in range(len(lrs)) if pattern >> i & 1]
+        floor = sum(confidence[lrs[i]] for i in bits)
+        if best is not None and not exhaustive and floor >= best.score:
+            continue
+
+        test = list(received)
+        shifted = list(forney)
+        for i in bits:
+            test[lrs[i]] = second[i]
+            shifted = [a ^ b for a, b in zip(shifted, steps[i])]
+        result = code.solve(test, shifted, gamma, erasures)
+        decodes += 1
+        if not result.ok:
+            continue
+
+        flipped = [lrs[i] for i in bits]
+        score = sum(confidence[j] for j in set(flipped) | set(result.errors))
+        candidate = Candidate(pattern, score, result.word, flipped, list(result.errors))
+        if exhaustive:
+            candidates.append(candidate)
+        if best is None or score < best.score:
+            best = candidate
+
+    context = dict(lrs=lrs, second=second, decodes=decodes, candidates=candidates,
+                   erasures=erasures, used=used)
+    if best is None:
+        return ErasureChaseResult(False, received, 0, **context)
+    positions = [j for j in range(code.n) if best.word[j] != received[j]]
+    return ErasureChaseResult(True, list(best.word), len(positions), positions, best.pattern,
+                              best.score, **context)
+
+
 # stimulus
 def confidence_rows(count, m, rng=None, low=1):
     """Per-bit confidences, random from low to 3 with a generator, else all 3."""
