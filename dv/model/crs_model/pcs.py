@@ -1,4 +1,5 @@
 from .channel import levels_for
+from .erasure import BurstTracker
 from .profile import interleave, interleave_levels
 
 
@@ -149,3 +150,99 @@ def feed(model, schedule, first_edge=0, finish_idles=0):
         model.finish(edge + finish_idles - 1)
         edge += finish_idles
     return edge
+
+
+class MarkedPcsStream(PcsStream):
+    """A schedule that also carries the burst marks of s_axis_rx_tuser.
+
+    Each beat of cycles() gains its mark fields, the mark bits of its symbols by the order
+    rules, and whether one of its marks is a marker error. The burst state starts closed, as
+    after rst_n.
+    """
+
+    def __init__(self, build, rng):
+        super().__init__(build, rng)
+        self._marks = {}
+
+    def _set_mark(self, which, beat, index):
+        self._beat(beat)
+        record = self._marks.setdefault(beat, {})
+        if which in record:
+            raise ValueError(f"beat {beat} already has a burst {which} mark")
+        record[which] = index
+
+    def start_mark(self, position=None, beat=None, index=None):
+        """A start mark at a stream position, or at any index of a beat (W or more to have it
+        ignored)."""
+        if position is not None:
+            beat, index = divmod(position, self.build.w)
+        self._set_mark("start", beat, index)
+
+    def end_mark(self, position=None, beat=None, index=None):
+        if position is not None:
+            beat, index = divmod(position, self.build.w)
+        self._set_mark("end", beat, index)
+
+    def mark(self, first, last):
+        """A burst over stream positions first to last."""
+        if last < first:
+            raise ValueError("a burst ends at or after its start")
+        self.start_mark(first)
+        self.end_mark(last)
+
+    def item_position(self, item):
+        return item["first_beat"] * self.build.w + item["start_idx"]
+
+    def mark_line(self, item, first, last):
+        """A burst over line symbols first to last of a placed item."""
+        origin = self.item_position(item)
+        self.mark(origin + first, origin + last)
+
+    def cycles(self):
+        tracker = BurstTracker(self.build.w)
+        schedule = super().cycles()
+        beat = 0
+        for entry in schedule:
+            if entry is None:
+                continue
+            record = self._marks.get(beat, {})
+            fields = dict(burst_start=int("start" in record),
+                          burst_start_idx=record.get("start", 0),
+                          burst_end=int("end" in record), burst_end_idx=record.get("end", 0))
+            entry.update(fields)
+            entry["marked"], entry["mark_err"] = tracker.beat(**fields)
+            beat += 1
+        return schedule
+
+
+def item_marks(schedule, number):
+    """Mark bits of the symbols of one placed item, in line order."""
+    bits = []
+    for entry in schedule:
+        if entry is not None:
+            bits.extend(bit for bit, owner in zip(entry["marked"], entry["owner"]) if owner == number)
+    return bits
+
+
+def burst_line(line, start, length, rng, order, wrong=None, errors=()):
+    """Line symbols with a marked burst and unmarked errors beside it.
+
+    `wrong` of the burst's symbols (all by default) take random errors and the others stay
+    correct. `errors` lists the line symbols of unmarked errors. Returns the line and its mark
+    bits.
+    """
+    if start < 0 or start + length > len(line):
+        raise ValueError("the burst must lie inside the line symbols")
+    corrupted = [int(s) for s in line]
+    marks = [0] * len(line)
+    inside = list(range(start, start + length))
+    wrong = length if wrong is None else wrong
+    for position in inside:
+        marks[position] = 1
+    for position in rng.choice(inside, wrong, replace=False).tolist() if wrong else []:
+        corrupted[position] ^= int(rng.integers(1, order))
+    for position in errors:
+        if marks[position]:
+            raise ValueError(f"line symbol {position} is inside the burst")
+        corrupted[position] ^= int(rng.integers(1, order))
+    return corrupted, marks
