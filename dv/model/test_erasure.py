@@ -401,18 +401,20 @@ def test_dropped_rescued_with_marked_lrs(name):
     n, t = 11 * build.w if name == "small" else 544, 16
     profile = Profile(n, n - 2 * t, t, eta=build.eta_max, soft_en=1)
     code = RsCode(build, profile)
-    marked = list(range(100, 120))
-    sent, received, levels, marks = marked_word(code, rng, marked, marked[2:18],
-                                                extra=marked[18:])
-    member = decode_codeword(code, profile, received, levels, marks, ers_max=8)
-    status = member["status"]
-    assert member["hard"].ok is False and status["ers_drop"] == 1
-    assert status["rescued"] == 1 and status["uncorr"] == 0 and member["released"] == sent
-    assert status["corr_cnt"] == 18
-    assert set(marked[18:]) <= set(member["chase"].lrs)
+    # dropped by count (rho 20 above ers_max 8) and by runs (five runs of four)
+    for marked, ers_max in ((list(range(100, 120)), 8),
+                            ([j for first in range(20, 120, 20) for j in range(first, first + 4)], 32)):
+        sent, received, levels, marks = marked_word(code, rng, marked, marked[2:18],
+                                                    extra=marked[18:])
+        member = decode_codeword(code, profile, received, levels, marks, ers_max=ers_max)
+        status = member["status"]
+        assert member["hard"].ok is False and status["ers_drop"] == 1
+        assert status["rescued"] == 1 and status["uncorr"] == 0 and member["released"] == sent
+        assert status["corr_cnt"] == 18
+        assert set(marked[18:]) <= set(member["chase"].lrs)
 
     # the same word with its erasures used needs no Chase
-    used = decode_codeword(code, profile, received, levels, marks, ers_max=20)
+    used = decode_codeword(code, profile, received, levels, marks, ers_max=32, ers_runs=5)
     assert used["hard"].ok and used["status"]["ers_used"] == 1 and used["released"] == sent
 
 
@@ -457,6 +459,8 @@ def test_chase_with_erasures(name):
         sent, received, levels, marks = marked_word(code, rng, marked, marked[::2],
                                                     extra=rest[hard:hard + extra],
                                                     errors=rest[:hard])
+        hard_ok = code.decode_errata(received, marked).ok
+        assert hard_ok == (2 * (hard + extra) + rho <= 2 * t)
 
         result = chase_erasures(code, received, levels, eta, marks, True, exhaustive=True)
         pruned = chase_erasures(code, received, levels, eta, marks, True)
@@ -587,6 +591,18 @@ def test_stray_marks():
     # rst_n closes the burst
     tracker.reset()
     assert tracker.beat(burst_end=1, burst_end_idx=0) == ([0] * w, True)
+
+
+def test_register_fields():
+    from crs_model import erasure, tuser
+
+    assert erasure.ers_max_of(0x03FF_03FF | erasure.ers_max_word(32)) == 32
+    assert erasure.ers_max_word(63) & 0x03FF_03FF == 0
+    assert erasure.ers_max_allowed(Profile(544, 514, 15), 30)
+    assert not erasure.ers_max_allowed(Profile(544, 514, 15), 31)
+    used = [low for _, low, _ in erasure.RX_OUT_ERS_FIELDS]
+    assert sorted(used) == list(range(tuser.RX_TUSER_W, erasure.RX_OUT_TUSER_ERS_W))
+    assert erasure.CNT_ERS == 0x030 + 4 * 8 and erasure.CNT_ERS_DROP == 0x030 + 4 * 9
 
 
 def test_mark_fields():
