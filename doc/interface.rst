@@ -83,6 +83,12 @@ decodes exactly as a shipped build would.
      - 384
      - columns of H held by a bank, the largest m_h·n_h, a multiple of 32 up
        to 384
+   * - ``ERS_RUNS`` †
+     - 4
+     - most runs of erasures that a payload codeword can use, 1 to 4 (see
+       Errors-and-erasures decoding)
+
+† Errors-and-erasures decoding, which the RTL does not yet implement.
 
 Every profile has at most ``PAR_MAX`` = 2·``T_LIMIT`` parity symbols (32, with
 t at most 16, on the shipped builds). Software reads every limit from the
@@ -148,8 +154,8 @@ Ports
      - hard bits and reliabilities
    * - ``s_axis_rx_tuser``
      - in
-     - 8
-     - start strobe, start index and kind
+     - 22 †
+     - start strobe, start index and kind, burst marks
    * - ``m_axis_rx_tvalid``
      - out
      - 1
@@ -160,7 +166,7 @@ Ports
      - corrected symbols
    * - ``m_axis_rx_tuser``
      - out
-     - 101
+     - 110 †
      - marks and codeword status
    * - ``s_axis_tx_tvalid``, ``s_axis_tx_tready``
      - in, out
@@ -206,6 +212,9 @@ Ports
      - out
      - 1
      - level interrupt, active high
+
+† With errors-and-erasures decoding, which the RTL does not yet implement. The
+RTL's ``s_axis_rx_tuser`` is 8 bits wide and its ``m_axis_rx_tuser`` 101 bits.
 
 All AXI4-Stream ports follow the AXI4-Stream rules: a transfer happens at a
 rising edge of ``clk`` where tvalid and tready are both high, and a source keeps
@@ -259,6 +268,20 @@ The confidence of a symbol is the minimum of the confidences of its m bits.
    * - 7
      - ``kind``
      - 0 payload, 1 header
+   * - 8
+     - ``burst_start`` †
+     - a marked burst starts in this beat
+   * - 14:9
+     - ``burst_start_idx`` †
+     - index of the burst's first symbol in the beat
+   * - 15
+     - ``burst_end`` †
+     - a marked burst ends in this beat
+   * - 21:16
+     - ``burst_end_idx`` †
+     - index of the burst's last symbol in the beat
+
+† Not yet implemented by the RTL (see Errors-and-erasures decoding).
 
 ``sop_idx`` and ``kind`` are ignored when ``sop`` is low. ``s_axis_rx_tready``
 is low while the datapath is in reset and for at most four cycles after
@@ -391,6 +414,16 @@ bits zero. Corrections are applied to the symbols of the codeword in place.
      - ``eop_slot``
      - status of codewords 1 to 3 of the ending block, 13 bits each, codeword
        c at bits [62 + 13·(c − 1) + 12 : 62 + 13·(c − 1)]
+   * - 108:101
+     - ``eop_ers`` †
+     - erasure flags of codewords 0 to 3 of the ending block, codeword c at
+       bits [102 + 2·c : 101 + 2·c], ``ers_used`` in the low bit and
+       ``ers_drop`` in the high bit
+   * - 109
+     - ``mark_err`` †
+     - a burst mark of this beat was ignored (a marker error)
+
+† Not yet implemented by the RTL (see Errors-and-erasures decoding).
 
 Each ``eop_slot`` entry holds, from its low bit, ``corr_cnt`` (9 bits),
 ``uncorr``, ``rescued``, ``timeout`` and ``lowconf``, with the meanings of the
@@ -529,7 +562,7 @@ Profiles
 --------
 
 A profile is the set (n, k, t, eta, soft enable, H bank, interleave depth I,
-tag). Software writes
+``ers_max`` †, tag). Software writes
 the shadow profile and then the ``COMMIT`` register. A commit is refused with
 PSLVERR, and changes nothing, unless all of these hold:
 
@@ -539,7 +572,10 @@ PSLVERR, and changes nothing, unless all of these hold:
 * eta ≤ ``ETA_MAX``;
 * I is 1, 2 or 4 (``ilv`` is not 3), I ≤ ``ILV_LIMIT`` and I·n ≤ 64·W
   (3,072 symbols on the large build, 1,024 on the small one);
-* the H bank is none, or names a bank whose descriptor is valid.
+* the H bank is none, or names a bank whose descriptor is valid;
+* ``ers_max`` ≤ 2t (see Errors-and-erasures decoding) †.
+
+† Not yet checked by the RTL, which ignores ``ers_max``.
 
 The rules are checked against the shadow as it stands when the ``COMMIT`` write
 completes. Writes to ``PROF_NK`` and ``PROF_CTL`` never complete with PSLVERR,
@@ -607,6 +643,263 @@ A failing codeword that the engine cannot take, or whose result is not ready
 when the codeword is released, is released as received with ``uncorr`` and
 ``timeout`` set. A soft decode never replaces a successful hard decode.
 
+Errors-and-erasures decoding
+----------------------------
+
+The block's RTL does not yet implement errors-and-erasures decoding. Until it
+does, it ignores the burst marks of ``s_axis_rx_tuser`` and the ``ers_max``
+field of every profile, and decodes as the other sections describe. The fields,
+bits and registers of this section are marked † in the tables of this
+document. The transaction-level model implements the section and is checked by
+its own tests in ``make test``. No RTL test covers it.
+
+A PCS that knows a stretch of the line to be unreliable marks it as a burst in
+``s_axis_rx_tuser``, and the decoder takes the marked symbols of a payload
+codeword as erasures. A codeword with ρ erasures and ν errors on unmarked
+symbols is corrected by the hard decoder when 2ν + ρ ≤ 2t. With interleaving, a
+marked line burst of up to I·2t symbols is therefore corrected by the hard
+decoder, against I·t symbols unmarked.
+
+Burst marks
+~~~~~~~~~~~
+
+A beat carries at most one start mark (``burst_start``) and one end mark
+(``burst_end``), each with the index of its symbol in the beat. A burst
+contains the symbols from its start mark through its end mark, both included,
+and can span beats, idle cycles, codewords and blocks. An index field is
+ignored when its mark is low.
+
+The front end keeps the burst state, open or not, on every accepted beat,
+whatever codeword its symbols belong to, the codeword's kind and its profile,
+and also on symbols outside every codeword. Idle cycles carry no marks and
+leave the state as it is. A burst can therefore open under one profile and
+close under another, and it can open or close between codewords or in the
+unused tail of a header's last beat.
+
+With a burst open at the start of a beat, the beat's end mark is taken first,
+and a start mark in the same beat is taken only when its index is above the
+end's. With none open, the start mark is taken first, and an end mark in the
+same beat is taken only when its index is at or above the start's. Every other
+mark is ignored, as if it were absent, and is a marker error. These are a start
+mark while a burst is open, an end mark while none is open, the two same-beat
+orders that the rule above excludes, and a mark whose index is W or more. The
+marks that are taken give the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - At the beat's start
+     - Marks taken
+     - Marked symbols of the beat
+     - After the beat
+   * - none open
+     - none
+     - none
+     - none open
+   * - none open
+     - start at s
+     - s to W − 1
+     - open
+   * - none open
+     - start at s, end at e ≥ s
+     - s to e
+     - none open
+   * - open
+     - none
+     - 0 to W − 1
+     - open
+   * - open
+     - end at e
+     - 0 to e
+     - none open
+   * - open
+     - end at e, start at s > e
+     - 0 to e and s to W − 1
+     - open
+
+For example, with a burst open, an end mark at 4 and a start mark at 2 in one
+beat close the burst after symbol 4 and raise a marker error for the start.
+With none open, a start mark at 10 and an end mark at 3 open a burst at symbol
+10 that stays open, and raise a marker error for the end.
+
+The beat that carried an ignored mark leaves ``m_axis_rx`` with ``mark_err``
+set, and its release sets the marker bit of ``IRQ_STATUS``. A marker error
+changes nothing else. ``rst_n`` closes an open burst, so the first beat
+accepted after the release starts with none open. ``presetn`` leaves the burst
+state as it is.
+
+The marks become one mark bit per symbol of every accepted beat, and every rule
+below works from those bits, so a symbol is marked once however it was reached.
+
+Profile field ``ers_max``
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A profile holds ``ers_max``, the largest number of erasures that one of its
+codewords may use, in ``PROF_NK`` [31:26]. A commit is refused with PSLVERR
+when ``ers_max`` is above 2t (see Profiles), and a write to ``PROF_NK`` never
+is. The reset profile has ``ers_max`` 0.
+
+The mark bits act only on the symbols of codewords whose profile has
+``ers_max`` above zero. Under a profile with ``ers_max`` 0 every codeword is
+decoded exactly as the other sections describe and has both erasure flags
+clear, while its marks still open and close bursts and can still be marker
+errors. Under a profile with ``ers_max`` above zero:
+
+* every bit of a marked symbol of a header codeword takes confidence 0, so the
+  header decoder uses the marks through its bit metrics, and a header never
+  uses erasures;
+* the confidences of a payload codeword are stored as the quantizer levels give
+  them, marked or not, because whether the codeword uses its erasures is known
+  only at its end.
+
+Erasures of a payload codeword
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The marked symbols of a payload codeword are taken in the codeword's own symbol
+order, in which codeword c of a block holds line symbols c, c + I, c + 2·I and
+so on. Their number is ρ, and they form runs of consecutive marked symbols in
+that order. A line burst that lies inside a block therefore gives each of its
+codewords at most one run.
+
+The codeword uses its erasures when 1 ≤ ρ ≤ ``ers_max`` and it has at most
+``ERS_RUNS`` runs (4 on the shipped builds). Otherwise its erasures are
+dropped. It is then decoded errors-only, exactly as if it carried no marks,
+and its status shows ``ers_drop``. A codeword with ρ = 0 is decoded errors-only
+and shows neither flag.
+
+.. list-table:: Use of the erasures with ``ers_max`` 20 and ``ERS_RUNS`` 4
+   :header-rows: 1
+
+   * - Marked symbols of the codeword
+     - ρ
+     - Runs
+     - Decode
+     - Flag
+   * - 5 to 24
+     - 20
+     - 1
+     - with erasures
+     - ``ers_used``
+   * - 5 to 25
+     - 21
+     - 1
+     - errors-only
+     - ``ers_drop``
+   * - 0, 1, 10, 11, 20, 21, 30, 31, 40, 41
+     - 10
+     - 5
+     - errors-only
+     - ``ers_drop``
+   * - none
+     - 0
+     - 0
+     - errors-only
+     - none
+
+Hard decoding with erasures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Symbol j of a codeword, counted from 0 in its own order, has the locator
+X_j = α^(n−1−j), and S_i = r(α^(FCR+i)) for i from 0 to 2t − 1 are the
+syndromes of Code definition. A codeword that uses its erasures is decoded
+from these quantities.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+   * - erasure locator Γ(x)
+     - the product of (1 + X_j·x) over the erasures
+   * - Forney syndromes T(x)
+     - Γ(x)·S(x) mod x^(2t)
+   * - error locator Λ(x) and its length L
+     - Berlekamp-Massey over the 2t − ρ coefficients T_ρ to T_(2t−1), from
+       Λ = 1 and L = 0
+   * - evaluator Ω(x)
+     - Λ(x)·T(x) mod x^(2t)
+   * - errata locator Ψ(x)
+     - Γ(x)·Λ(x)
+   * - error roots
+     - the symbols j with 0 ≤ j < n and Λ(X_j^−1) = 0
+   * - value at an errata position X
+     - X^(1−FCR)·Ω(X^−1) / Ψ'(X^−1), where Ψ' = Γ·Λ' at an error root and
+       Γ'·Λ at an erasure
+
+The decoded word is the received word with its value added at every error root
+and every erasure. A codeword without erasures has Γ = 1 and T = S, which gives
+the errors-only decode of the other sections. The decode fails when any of
+these holds:
+
+* L differs from the degree of Λ;
+* the degree of Λ is above (2t − ρ)/2;
+* the number of error roots differs from L;
+* an error root is an erased symbol;
+* Ψ' is zero at an error root or at an erasure;
+* the value at an error root is zero.
+
+A zero value at an erasure is normal and leaves the symbol as received. The
+decoder returns the unique codeword of the shortened code with 2ν + ρ ≤ 2t
+when one exists, and a failure otherwise, so every output is still a codeword
+or is flagged. Note that a codeword with ρ = 2t has no syndrome left to check
+its unmarked symbols. Every such word decodes to a codeword, and an error on an
+unmarked symbol is not detected, so ``ers_max`` below 2t keeps some detection.
+
+``corr_cnt`` counts the symbols that differ from the received ones, erasures
+included, so a marked symbol that was received correctly is not counted.
+
+Chase decoding with erasures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A payload codeword whose hard decode fails is given to the Chase engine by the
+rules of Soft decoding of payload codewords, and a codeword that uses its
+erasures keeps them in its Chase decode. Two lists are kept for every
+codeword, the eta least reliable unmarked symbols and the eta least reliable
+marked ones, each in the order of the least-reliable symbols. At the codeword's
+end one of them is chosen:
+
+* a codeword that uses its erasures takes the unmarked list, so an erased
+  symbol, whose received value does not enter the decode, is never flipped;
+* any other codeword, one whose erasures were dropped included, takes the eta
+  least reliable symbols of both lists, which are the least-reliable symbols of
+  Soft decoding of payload codewords.
+
+Each test word is decoded with the codeword's erasures by the rules of hard
+decoding with erasures. The score of a candidate is the sum of the confidences
+of its flipped symbols and its error roots, each symbol counted once, so the
+erasures count zero. A codeword whose erasures were dropped is scored on its
+stored confidences like a codeword without marks. The winner is chosen and
+released as for any Chase decode, with ``corr_cnt`` counting every symbol that
+differs from the received word. The Chase guarantee and the ``timeout`` rule
+are unchanged.
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+Each codeword of an ending block reports its erasures in ``eop_ers``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set when
+   * - ``ers_used``
+     - the codeword was decoded with its erasures
+   * - ``ers_drop``
+     - the codeword had marked symbols under a profile with ``ers_max`` above
+       zero and its erasures were dropped
+
+The flags give the outcome of the use rule whatever the decode gives, so they
+are also set on a codeword released with ``uncorr``, ``rescued`` or
+``timeout``. They are zero for a header and for the entries of codewords at or
+above I.
+
+``CNT_ERS`` and ``CNT_ERS_DROP`` add one for each codeword with the flag, at
+release like the other counters, and bits 8 and 9 of ``CNT_CLEAR`` clear them.
+The marker bit of ``IRQ_STATUS`` (bit 4) is set by the release of a beat with
+``mark_err`` and is cleared and enabled like the other bits. ``BUILD`` shows
+``ERS_RUNS`` (see Size limits).
+
 Header codes
 ------------
 
@@ -671,7 +964,8 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x004
      - ``BUILD``
      - RO
-     - [9:0] ``N_MAX``, [14:12] ``ETA_MAX``, [21:16] ``PAR_MAX`` (2·``T_LIMIT``)
+     - [9:0] ``N_MAX``, [14:12] ``ETA_MAX``, [21:16] ``PAR_MAX`` (2·``T_LIMIT``),
+       [26:24] ``ERS_RUNS`` †
    * - 0x008
      - ``LIMITS``
      - RO
@@ -680,7 +974,7 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x010
      - ``PROF_NK``
      - RW
-     - [9:0] n, [25:16] k
+     - [9:0] n, [25:16] k, [31:26] ``ers_max`` †
    * - 0x014
      - ``PROF_CTL``
      - RW
@@ -705,11 +999,12 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
-     - [0] uncorrectable, [1] soft timeout, [2] framing, [3] overrun
+     - [0] uncorrectable, [1] soft timeout, [2] framing, [3] overrun,
+       [4] marker †
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - [3:0] enables, same bit order as ``IRQ_STATUS``
+     - [4:0] enables, same bit order as ``IRQ_STATUS`` (bit 4 †)
    * - 0x030
      - ``CNT_CW``
      - RO
@@ -741,7 +1036,15 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x04C
      - ``CNT_CLEAR``
      - WO
-     - bit i clears the counter at 0x030 + 4·i
+     - bit i clears the counter at 0x030 + 4·i (bits 8 and 9 †)
+   * - 0x050
+     - ``CNT_ERS`` †
+     - RO
+     - codewords with ``ers_used``
+   * - 0x054
+     - ``CNT_ERS_DROP`` †
+     - RO
+     - codewords with ``ers_drop``
    * - 0x1000 to 0x1FFF
      - H bank 0
      - RW
@@ -750,6 +1053,10 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - H bank 1
      - RW
      - see H bank registers
+
+† Errors-and-erasures decoding, which the RTL does not yet implement. The RTL
+reads these bits and registers as zero, ignores writes to them, and completes
+accesses to 0x050 and 0x054 with PSLVERR.
 
 Reset values are zero except the shadow profile and both current profiles, which
 reset to the reset profile (hbank none, soft off, eta 0, I = 1, t = (n − k)/2),
@@ -949,3 +1256,29 @@ Requests that meet
      - the datapaths take the reset profile at the release of ``rst_n``, and
        adopt it again, unchanged, at their next boundary after the release of
        ``presetn``
+   * - With a burst open, an end mark at e and a start mark at s > e in one
+       beat †
+     - the burst closes after symbol e and another opens at symbol s, with no
+       marker error
+   * - With none open, a start mark at s and an end mark at e ≥ s in one beat †
+     - symbols s to e are marked and no burst is open after the beat, with no
+       marker error
+   * - With a burst open, an end mark at e and a start mark at s ≤ e in one
+       beat †
+     - the burst closes after symbol e, and the start mark is ignored and is a
+       marker error
+   * - With none open, a start mark at s and an end mark at e < s in one beat †
+     - a burst opens at symbol s and stays open, and the end mark is ignored and
+       is a marker error
+   * - ``rst_n`` while a burst is open †
+     - the burst is closed, and an end mark in the first beat accepted after
+       the release is a marker error
+   * - A burst mark in the unused tail of a header's last beat †
+     - the mark opens or closes the burst as on any other symbol, and only the
+       header's own marked symbols take confidence 0
+   * - A burst open across a change of profile between ``ers_max`` 0 and
+       above zero †
+     - the burst state is kept, and each codeword's marked symbols act by its
+       own profile's ``ers_max``
+
+† Errors-and-erasures decoding, which the RTL does not yet implement.
