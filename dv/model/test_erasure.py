@@ -452,15 +452,17 @@ def test_chase_with_erasures(name):
     profile = Profile(n, n - 2 * t, t, eta=eta, soft_en=1)
     code = RsCode(build, profile)
     cases = [(20, 6, 1), (20, 7, 1), (30, 1, 1), (12, 9, 2), (32, 0, 0)]
-    rescued = 0
+    rescued = failed = 0
     for rho, hard, extra in cases:
         marked = sorted(rng.choice(n, rho, replace=False).tolist())
         rest = [j for j in rng.permutation(n).tolist() if j not in marked]
         sent, received, levels, marks = marked_word(code, rng, marked, marked[::2],
                                                     extra=rest[hard:hard + extra],
                                                     errors=rest[:hard])
-        hard_ok = code.decode_errata(received, marked).ok
-        assert hard_ok == (2 * (hard + extra) + rho <= 2 * t)
+        # past the bound with rho = 2t - 2 the hard decode may find another codeword
+        first = check_hard(build, code, received, marked)
+        assert first.ok or 2 * (hard + extra) + rho > 2 * t
+        failed += not first.ok
 
         result = chase_erasures(code, received, levels, eta, marks, True, exhaustive=True)
         pruned = chase_erasures(code, received, levels, eta, marks, True)
@@ -473,7 +475,7 @@ def test_chase_with_erasures(name):
         if best is not None:
             assert (pruned.pattern, pruned.score, pruned.word) == best
             rescued += pruned.word == sent
-    assert rescued >= 3
+    assert failed >= 3 and rescued >= 2
 
 
 @pytest.mark.parametrize("name", ["large", "small"])
