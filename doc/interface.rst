@@ -656,9 +656,9 @@ its own tests in ``make test``. No RTL test covers it.
 A PCS that knows a stretch of the line to be unreliable marks it as a burst in
 ``s_axis_rx_tuser``, and the decoder takes the marked symbols of a payload
 codeword as erasures. A codeword with ρ erasures and ν errors on unmarked
-symbols is corrected by the hard decoder when 2ν + ρ ≤ 2t. With interleaving, a
-marked line burst of up to I·2t symbols is therefore corrected by the hard
-decoder, against I·t symbols unmarked.
+symbols is corrected by the hard decoder when 2ν + ρ ≤ 2t. With interleaving
+and ``ers_max`` at 2t, a marked line burst of up to I·2t symbols is therefore
+corrected by the hard decoder, against I·t symbols unmarked.
 
 Burst marks
 ~~~~~~~~~~~
@@ -841,9 +841,12 @@ these holds:
 A zero value at an erasure is normal and leaves the symbol as received. The
 decoder returns the unique codeword of the shortened code with 2ν + ρ ≤ 2t
 when one exists, and a failure otherwise, so every output is still a codeword
-or is flagged. Note that a codeword with ρ = 2t has no syndrome left to check
-its unmarked symbols. Every such word decodes to a codeword, and an error on an
-unmarked symbol is not detected, so ``ers_max`` below 2t keeps some detection.
+or is flagged. Note that the erasures use up the checks that detect errors
+past the bound. A codeword with ρ = 2t has no syndrome left, so every such word
+decodes to a codeword and an error on an unmarked symbol is never detected.
+With ρ = 2t − 2, a word with two unmarked errors decodes to a wrong codeword
+about n times in 2^m. An ``ers_max`` well below 2t keeps detection on the
+unmarked symbols.
 
 ``corr_cnt`` counts the symbols that differ from the received ones, erasures
 included, so a marked symbol that was received correctly is not counted.
