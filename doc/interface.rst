@@ -838,10 +838,10 @@ these holds:
 * Ψ' is zero at an error root or at an erasure;
 * the value at an error root is zero.
 
-A zero value at an erasure is normal and leaves the symbol as received. The
-decoder returns the unique codeword of the shortened code with 2ν + ρ ≤ 2t
-when one exists, and a failure otherwise, so every output is still a codeword
-or is flagged. Note that the erasures use up the checks that detect errors
+A zero value at an erasure is normal and leaves the symbol as received. When a
+codeword of the shortened code lies within 2ν + ρ ≤ 2t of the received word
+the decoder returns it, and otherwise it returns a failure or another
+codeword, so every output is still a codeword or is flagged. Note that the erasures use up the checks that detect errors
 past the bound. A codeword with ρ = 2t has no syndrome left, so every such word
 decodes to a codeword and an error on an unmarked symbol is never detected.
 With ρ = 2t − 2, a word with two unmarked errors decodes to a wrong codeword
