@@ -55,6 +55,13 @@ module crs_chien_forney
     $error("crs_chien_forney: PICKS must be 1 or 2");
   end
 
+  // codewords end CW_MIN_CYCLES apart with up to T_LIMIT roots each
+  if (PICKS * CW_MIN_CYCLES < T_LIMIT) begin : g_picks_limit_check
+    $error(
+        "crs_chien_forney: PICKS roots a cycle must take the T_LIMIT roots of a codeword within CW_MIN_CYCLES"
+    );
+  end
+
   if (REPLAY_LATENCY < 2 * CW_MIN_CYCLES || REPLAY_LATENCY > HARD_LATENCY) begin : g_replay_check
     $error("crs_chien_forney: REPLAY_LATENCY must lie between 2 CW_MIN_CYCLES and HARD_LATENCY");
   end

@@ -286,6 +286,57 @@ module crs_rsfec_top
       .out_ctx_q   (bm_chien_ctx_q)
   );
 
+  // solver latency, as crs_bm sets it from its products a cycle
+  function automatic int unsigned bm_latency();
+    int unsigned omega_len;
+    int unsigned slots;
+    int unsigned cycles;
+    omega_len = Par / 2;
+    slots = BmStages * BmIters;
+    for (int unsigned terms = 1; terms < omega_len; terms++) begin
+      cycles = (omega_len + terms - 1) / terms;
+      if (cycles <= BmIters && slots + cycles + 1 <= BM_LATENCY_MAX) return slots + cycles + 1;
+    end
+    return slots + 2;
+  endfunction
+
+  // longest block that a commit accepts (I n at most 64 W), rows from its start row to its
+  // end row
+  localparam int unsigned BlockSymsMax = (ILV_LIMIT * N_MAX < 64 * BEAT_SYMS) ?
+      ILV_LIMIT * N_MAX : 64 * BEAT_SYMS;
+  localparam int unsigned BlockEndRow = (BlockSymsMax + BEAT_SYMS - 1) / BEAT_SYMS + CW_GAP_MAX;
+
+  // A set of syndromes leaves CW_MIN_CYCLES after the one before, so the sets of a
+  // block can follow those of a deeper block and lag its end row by the whole depth.
+  localparam int unsigned SolverLag = SYN_LATENCY + CW_MIN_CYCLES * (ILV_LIMIT - 1) + bm_latency();
+
+  // start values reach the head of the root search 8 cycles after the solver result
+  localparam int unsigned ChienHeadLag = 8;
+
+  // replayed end row to the queue write of the block's last codeword: the row stages,
+  // the roots of up to ILV_LIMIT codewords ahead, the inverter and the landing, then
+  // one write every other cycle
+  localparam int unsigned ChienWriteLag = GF_M + 8 +
+      (ILV_LIMIT * T_LIMIT + CHIEN_PICKS - 1) / CHIEN_PICKS + 2 * ILV_LIMIT;
+
+  // codewords that hold a tag at a block's start: those of blocks that ended within the
+  // write lag, and the block itself
+  localparam int unsigned ChienTagsMin = 2 * ILV_LIMIT + (ChienWriteLag - 1) / CW_MIN_CYCLES;
+
+  if (BlockEndRow + SolverLag + ChienHeadLag > CHIEN_REPLAY) begin : g_replay_limit_check
+    $error(
+        "crs_rsfec_top: CHIEN_REPLAY must cover the span of a block of ILV_LIMIT codewords of N_MAX symbols plus the solver latency (%0d rows needed)",
+        BlockEndRow + SolverLag + ChienHeadLag
+    );
+  end
+
+  if (CHIEN_TAGS < ChienTagsMin) begin : g_tags_limit_check
+    $error(
+        "crs_rsfec_top: CHIEN_TAGS must cover the codewords in flight from a block start to its last queue write (%0d needed)",
+        ChienTagsMin
+    );
+  end
+
   // root search and error values
   logic                   chien_queue_wr_valid_q;
   logic      [QIDX_W-1:0] chien_queue_wr_entry_q;
@@ -429,6 +480,25 @@ module crs_rsfec_top
       .lrs_chase_list_q(lrs_chase_list_q),
       .lrs_chase_entry_q(lrs_chase_entry_q)
   );
+
+  // Syndromes and lists wait from their block's end row, the lists from 6 cycles after it,
+  // until the hard result.
+  localparam int unsigned ChaseWaitMax = CHIEN_REPLAY + ChienWriteLag - SYN_LATENCY;
+  localparam int unsigned ChaseQueueMin = ILV_LIMIT + (ChaseWaitMax - 1) / CW_MIN_CYCLES;
+  localparam int unsigned ChaseBurst = 4;
+
+  if (CHASE_QUEUE_DEPTH < ChaseQueueMin) begin : g_chase_queue_limit_check
+    $error(
+        "crs_rsfec_top: CHASE_QUEUE_DEPTH must hold the codewords that wait from their syndromes to their hard result (%0d needed)",
+        ChaseQueueMin
+    );
+  end
+
+  if (CHASE_CONTEXTS < ChaseBurst) begin : g_chase_contexts_limit_check
+    $error(
+        "crs_rsfec_top: CHASE_CONTEXTS must hold the four failing codewords of the Chase guarantee"
+    );
+  end
 
   crs_chase #(
       .GF_M(GF_M),
