@@ -151,7 +151,9 @@ build of the gate-level checks (Implementation, section Gate-level checks):
 how far the replay runs behind the marks, ``TAGS`` (default 16, ``CHIEN_TAGS``)
 the codewords in flight between their start and their queue write, and
 ``PICKS`` (default 2, ``CHIEN_PICKS``) the roots that enter the inverters a
-cycle.
+cycle. The unit stops elaboration when ``PICKS`` roots a cycle cannot take
+``T_LIMIT`` roots every 11 cycles, and the top when the replay or the tags
+cannot serve its limits (Implementation, section Gate-level checks).
 
 ``HARD_LATENCY`` covers the slowest block: 72 rows from its start row to its
 end row (65 beats and 8 idle cycles), 39 cycles until its fourth syndrome set

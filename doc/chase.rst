@@ -497,6 +497,9 @@ multiple of 4, because the odd part of the locator is evaluated from term
 ``PAR``/2 − 1. ``FIFO_DEPTH`` (default 32) sets the entries of the two queues
 that wait for the hard result, and ``CONTEXTS`` (default 4) the number of
 contexts, each with its own confidence store. Both must be powers of two.
+The top stops elaboration when ``CHASE_QUEUE_DEPTH`` is below the codewords
+that can wait for their hard result under its limits, or ``CHASE_CONTEXTS``
+below four (Implementation, section Gate-level checks).
 
 Checker
 -------

@@ -269,12 +269,13 @@ written. Rows marked open are listed in the README's known issues.
        replay covers. The replay, tag, pick and Chase queue parameters are
        not tied to the limits that the register block checks.
      - high (a build that elaborates and decodes wrongly)
-     - Open. The relations hold for the shipped builds and for the reduced
-       build as given, whose parameters are argued in the implementation
-       document, section Gate-level checks. Elaboration checks of each
-       relation are not written yet.
-     - ``test_top_limits.py`` and ``dv/gates/run_top.py --rtl`` (the reduced
-       build as given only)
+     - Fixed. Elaboration stops with a message that names the relation when
+       the replay, tags or picks of the root search or the Chase queue or
+       contexts fall short of the limits. The relations are given in the
+       implementation document, section Gate-level checks.
+     - ``test_elab_limits.py`` (each relation broken on the reduced build),
+       ``make lint-elab`` (the three builds), ``test_top_limits.py`` and
+       ``dv/gates/run_top.py --rtl`` (the reduced build as given)
    * - A reset profile with n below 11·W, above ``N_MAX`` or with an odd
        n − k elaborates, and the block resets into a profile that a
        ``COMMIT`` would refuse.

@@ -1376,17 +1376,90 @@ The reduced build keeps 5, whose 100 bits also hold a mask of 64 bits.
 The remaining parameters follow from the traffic that the reduced build
 accepts. One Chase lane is enough only when every pattern has a lane of its
 own, which holds for ``ETA_MAX`` 1, and ``crs_chase_lanes`` stops elaboration
-otherwise. With a replay of 64 rows the last solver result of a codeword must
-come at most 56 cycles after its start row (section Layout). A codeword of 63
-symbols spans at most 25 rows (16 beats, a split beat and 8 idle cycles), and
-its solver result comes 19 cycles after its end row (6 in ``crs_syndrome`` and
-13 in ``crs_bm``), so ``N_MAX`` 63 keeps 12 cycles of margin. Codewords end at
-least 11 cycles apart and wait in the Chase queue from their syndromes to their
-hard result, which the replay delays by about 64 cycles, so about 7 of them
-wait in the 16 entries at most. The four Chase contexts keep the Chase
-guarantee of the interface specification. H rows of 64 bits still hold the
-(15,9) header code over GF(2^4) (60 bits, 24 parity rows), and a bank of the
-reduced build maps only the first two words of each row.
+otherwise. H rows of 64 bits still hold the (15,9) header code over GF(2^4)
+(60 bits, 24 parity rows), and a bank of the reduced build maps only the first
+two words of each row.
+
+The replay, tags and picks of the root search and the queue and contexts of
+the Chase engine must serve every profile that the register block accepts.
+Elaboration checks each relation in the table below and stops with a message
+that names it, in ``crs_chien_forney`` for the picks and in ``crs_rsfec_top``
+for the others, because they need the limits. The formulas use three bounds,
+with W = ``BEAT_SYMS``:
+
+* B, the rows from the start row to the end row of the longest block,
+  ⌈min(``ILV_LIMIT``·``N_MAX``, 64·W)/W⌉ + ``CW_GAP_MAX``. A block that
+  starts past lane 0 ends at most ⌈I·n/W⌉ rows after its start row without
+  idle cycles.
+* R, the last solver result of a block after its end row,
+  ``SYN_LATENCY`` + 11·(``ILV_LIMIT`` − 1) plus the latency of ``crs_bm``
+  (13 cycles at t = 4 and 42 at t = 16). The syndrome sets leave 11 cycles
+  apart, so the sets of a block can follow those of a deeper block and lag its
+  end row by the largest depth.
+* Q, the cycles from the replay of a block's end row to the queue write of its
+  last codeword, at most
+  ``GF_M`` + 8 + ⌈``ILV_LIMIT``·``T_LIMIT``/``CHIEN_PICKS``⌉ + 2·``ILV_LIMIT``:
+  the row stages and the root queue, the roots of up to
+  ``ILV_LIMIT`` codewords ahead, the inverter and the landing, and one write
+  every other cycle.
+
+.. list-table:: Size relations checked at elaboration (needed, then given)
+   :header-rows: 1
+
+   * - Relation
+     - Formula
+     - Large
+     - Small
+     - Reduced
+   * - replay of the root search
+     - B + R + 8 ≤ ``CHIEN_REPLAY``
+     - 161, 168
+     - 161, 168
+     - 51, 64
+   * - codewords in flight
+     - 2·``ILV_LIMIT`` + ⌊(Q − 1)/11⌋ ≤ ``CHIEN_TAGS``
+     - 13, 16
+     - 13, 16
+     - 3, 8
+   * - root picks
+     - ``T_LIMIT`` ≤ 11·``CHIEN_PICKS``
+     - 16, 22
+     - 16, 22
+     - 4, 11
+   * - Chase queue
+     - ``ILV_LIMIT`` + ⌊(``CHIEN_REPLAY`` + Q − ``SYN_LATENCY`` − 1)/11⌋ ≤
+       ``CHASE_QUEUE_DEPTH``
+     - 23, 32
+     - 23, 32
+     - 8, 16
+   * - Chase contexts
+     - 4 ≤ ``CHASE_CONTEXTS``
+     - 4, 4
+     - 4, 4
+     - 4, 4
+
+The start values of a block's last solver result reach the head of the root
+search 8 cycles after it, and they must be there when the start row is
+replayed. A codeword holds its tag from that replay to its queue write. Blocks
+end at least 11·I cycles apart, because n is at least 11·W, so at a block's
+start the tags are held by the block itself and by the blocks that ended
+within the last Q − 1 cycles, at most ``ILV_LIMIT`` + ⌊(Q − 1)/11⌋ codewords.
+A codeword has at most t roots, and with one codeword every 11 cycles the root
+queue, which holds the roots of two 4-way blocks, drains when
+``CHIEN_PICKS`` roots a cycle keep up with them. The Chase engine's list of a
+codeword enters its queue 6 + c cycles after the end row, ahead of the
+syndromes, and both leave at the hard result, at most ``CHIEN_REPLAY`` + Q
+cycles after the end row. The four contexts keep the Chase guarantee of the
+interface specification, which covers four failing codewords in a row.
+
+The figures are those of the formulas at the parameters of the three builds,
+which ``make lint-elab`` elaborates. Q is a bound, not a measured figure.
+``dv/tests/test_elab_limits.py`` (``make test``) elaborates the reduced build
+with slang and then, for each relation, a build that passes with one
+parameter changed so that the relation fails (``ILV_LIMIT`` 2 for the replay,
+``CHIEN_TAGS`` 8 with 4-way blocks, ``CHIEN_PICKS`` 1 at t = 12,
+``CHASE_QUEUE_DEPTH`` 4 and ``CHASE_CONTEXTS`` 2), and expects the relation's
+message.
 
 The netlist is built bottom up like the large block. ``make gates-netlist``
 calls ``make -C syn gates-synth``, which synthesizes every unit of

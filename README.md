@@ -290,17 +290,18 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   not exercise more than one lane, one context, interleaving or a Chase list
   longer than one symbol, which only the RTL tests cover.
 - A review of the size limits (design review document, section Review of the
-  size limits) found faults that are not fixed. The replay, tag, pick and
-  Chase queue parameters of a reduced build are not checked against the
-  limits, so a build with, for example, `ILV_LIMIT` 2 and the 64-row replay
-  elaborates and decodes 2-way blocks of 63 symbols wrongly. A reset profile
-  is checked at elaboration only for its t, not for the other commit rules.
+  size limits) found faults. One is fixed, as elaboration now stops when the
+  replay, tags or picks of the root search or the Chase queue or contexts
+  cannot serve every profile that the limits let in (implementation
+  document, section Gate-level checks). The others are not fixed. A reset
+  profile is checked at elaboration only for its t, not for the other commit
+  rules.
   The edge at which an aborted header stops holding its bank, the outcome of
   a `LIMIT_y` write above `HDR_CONTEXTS` on a valid or in-use bank, and the
   bank contents after `presetn` (kept, against a register map that gives zero
   reset values) are not specified without contradiction, and no test pins
   them. The shipped builds and the reduced build as given are not affected
-  by the first two.
+  by the reset profile fault.
 - The synthesis results (`make synth`) were not run again after the changes
   of this release, which leave the shipped builds' behaviour as it was but
   touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
