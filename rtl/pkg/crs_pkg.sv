@@ -146,6 +146,29 @@ package crs_pkg;
     logic [SYM_W_MAX-1:0] value;
   } crs_corr_t;
 
+  // erasures of a payload codeword, counts valid only when the erasures are used
+  localparam int unsigned ERS_RUNS = 4;
+  localparam int unsigned ERS_CNT_W = 6;
+
+  // consecutive erased symbols from an offset in the codeword's own symbols, unused when empty
+  typedef struct packed {
+    logic [N_W-1:0]       start;
+    logic [ERS_CNT_W-1:0] len;
+  } crs_ers_run_t;
+
+  typedef struct packed {
+    logic [ERS_CNT_W-1:0]        rho;
+    crs_ers_run_t [ERS_RUNS-1:0] runs;
+  } crs_ers_t;
+
+  // what the erasure unit takes beside the syndromes
+  typedef struct packed {
+    logic [N_W-1:0] n;
+    logic [T_W-1:0] t;
+    logic           used;
+    crs_ers_t       ers;
+  } crs_ers_in_t;
+
   // soft-queue descriptor word
   typedef struct packed {
     crs_profile_t             prof;
