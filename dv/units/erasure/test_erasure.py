@@ -1,0 +1,8 @@
+import pytest
+
+from erasure_cfg import run_erasure
+
+
+@pytest.mark.parametrize("name", ["large", "small", "reduced"])
+def test_erasure(name):
+    run_erasure(name)
