@@ -23,7 +23,7 @@ N_W = 10
 T_W = 5
 ERS_RUNS = 4
 ERS_CNT_W = 6
-# cycles from a codeword's input to its result allowed by the hard-path budget
+# most cycles from a codeword's input to its result
 LATENCY_BUDGET = 36
 N_FULL = (1 << M) - 1
 GF = galois.GF(1 << M, irreducible_poly=CFG["GF_POLY"])
@@ -66,18 +66,19 @@ def place_runs(rng, n, rho, count, at_start=False, at_end=False):
 
 
 class Case:
-    def __init__(self, rng, t, n, runs, used, label, shuffle=False, syn=None):
+    def __init__(self, rng, t, n, runs, used, label, shuffle=False):
         self.t = t
         self.n = n
         self.used = used
         self.label = label
         self.rho = sum(length for _, length in runs)
         self.runs = list(runs)
+        # empty runs in any slot, with any start
         if shuffle:
             slots = self.runs + [(rng.randrange(1 << N_W), 0)] * (ERS_RUNS - len(self.runs))
             rng.shuffle(slots)
             self.runs = slots
-        self.syn = syn if syn is not None else syndromes(rng, n, t)
+        self.syn = syndromes(rng, n, t)
         self.ctx = rng.randrange(1 << CTX_W)
         self.expect()
 
@@ -120,7 +121,7 @@ def build_cases(rng):
     for t in range(1, T_TOP + 1):
         for _ in range(6):
             cases.append(random_case(rng, t))
-        # every erasure that the code allows, in one to four runs
+        # rho = 2t in one to four runs
         for count in range(1, ERS_RUNS + 1):
             n = rng.choice([2 * t + 1, N_FULL, rng.randint(2 * t + 1, N_FULL)])
             runs = place_runs(rng, n, 2 * t, count)
@@ -138,7 +139,7 @@ def build_cases(rng):
         rho = rng.randint(1, max(1, min(n - 4, 60)))
         runs = place_runs(rng, n, rho, ERS_RUNS)
         cases.append(Case(rng, t, n, runs, False, f"t={t} n={n} rho={rho} dropped"))
-    # the whole field
+    # codewords of the longest length
     n = N_FULL
     cases.append(Case(rng, T_TOP, n, [(0, 2 * T_TOP)], True, "one run at 0, rho=2t"))
     cases.append(Case(rng, T_TOP, n, [(n - 2 * T_TOP, 2 * T_TOP)], True, "one run to n-1, rho=2t"))
