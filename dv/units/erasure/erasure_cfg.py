@@ -15,9 +15,9 @@ CONFIGS = {
                   ITER_PER_STAGE=11),
     "small": dict(GF_M=SMALL["GF_M"], GF_POLY=SMALL["GF_POLY"], FCR=SMALL["FCR"], STAGES=3,
                   ITER_PER_STAGE=11),
-    # the reduced build of the gate-level checks, t up to 4
-    "reduced": dict(GF_M=SMALL["GF_M"], GF_POLY=SMALL["GF_POLY"], FCR=SMALL["FCR"], STAGES=3,
-                    ITER_PER_STAGE=11, PAR=8),
+    # t up to 4 as in the reduced build, in one stage with one slot more than the erasures
+    "reduced": dict(GF_M=SMALL["GF_M"], GF_POLY=SMALL["GF_POLY"], FCR=SMALL["FCR"], STAGES=1,
+                    ITER_PER_STAGE=9, PAR=8),
 }
 
 SOURCES = [
