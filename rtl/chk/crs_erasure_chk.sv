@@ -103,7 +103,7 @@ module crs_erasure_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid |-> (in_ers.t >= T_W'(1)) && (in_ers.t <= T_W'(PAR / 2)));
 
-  // a field narrower than the offsets must hold n below its order
+  // n within the order, which only a field narrower than the offsets can exceed
   if (Order < (1 << N_W) - 1) begin : g_n_range
     a_n_range :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
