@@ -6,6 +6,7 @@
 /* register offsets */
 #define CRS_REG_ID           0x000u
 #define CRS_REG_BUILD        0x004u
+#define CRS_REG_LIMITS       0x008u
 #define CRS_REG_PROF_NK      0x010u
 #define CRS_REG_PROF_CTL     0x014u
 #define CRS_REG_COMMIT       0x018u
@@ -42,6 +43,16 @@
 #define CRS_BUILD_ETA_MAX_MASK   0x00007000u
 #define CRS_BUILD_PAR_MAX_SHIFT  16u
 #define CRS_BUILD_PAR_MAX_MASK   0x003F0000u
+
+/* LIMITS */
+#define CRS_LIMITS_ILV_LIMIT_SHIFT    0u
+#define CRS_LIMITS_ILV_LIMIT_MASK     0x00000007u
+#define CRS_LIMITS_HDR_CONTEXTS_SHIFT 8u
+#define CRS_LIMITS_HDR_CONTEXTS_MASK  0x00001F00u
+#define CRS_LIMITS_HDR_ROWS_SHIFT     16u
+#define CRS_LIMITS_HDR_ROWS_MASK      0x001F0000u
+#define CRS_LIMITS_HDR_BITS_SHIFT     23u
+#define CRS_LIMITS_HDR_BITS_MASK      0xFF800000u
 
 /* PROF_NK */
 #define CRS_PROF_NK_N_SHIFT      0u

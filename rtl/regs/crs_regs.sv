@@ -69,6 +69,7 @@ module crs_regs
   // register map
   localparam logic [APB_ADDR_W-1:0] AddrId = 14'h000;
   localparam logic [APB_ADDR_W-1:0] AddrBuild = 14'h004;
+  localparam logic [APB_ADDR_W-1:0] AddrLimits = 14'h008;
   localparam logic [APB_ADDR_W-1:0] AddrProfNk = 14'h010;
   localparam logic [APB_ADDR_W-1:0] AddrProfCtl = 14'h014;
   localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
@@ -129,6 +130,16 @@ module crs_regs
     logic [1:0] pad_n;
     logic [9:0] n_max;
   } build_reg_t;
+
+  typedef struct packed {
+    logic [8:0] hdr_bits;
+    logic [1:0] pad_rows;
+    logic [4:0] hdr_rows;
+    logic [2:0] pad_contexts;
+    logic [4:0] hdr_contexts;
+    logic [4:0] pad_ilv;
+    logic [2:0] ilv_limit;
+  } limits_reg_t;
 
   typedef struct packed {
     logic [15-N_W:0] pad_k;
@@ -257,6 +268,7 @@ module crs_regs
 
   id_reg_t                                    id_rd;
   build_reg_t                                 build_rd;
+  limits_reg_t                                limits_rd;
   status_reg_t                                status_rd;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -651,6 +663,15 @@ module crs_regs
           pad_n: '0,
           n_max: 10'(N_MAX)
       };
+  assign limits_rd = '{
+          hdr_bits: 9'(HDR_BITS),
+          pad_rows: '0,
+          hdr_rows: 5'(HDR_ROWS),
+          pad_contexts: '0,
+          hdr_contexts: 5'(HDR_SEQS),
+          pad_ilv: '0,
+          ilv_limit: 3'(ILV_LIMIT)
+      };
   assign status_rd = '{
           pad: '0,
           bank_valid: regs_front_hbank_valid_q,
@@ -666,6 +687,7 @@ module crs_regs
     case (apb_paddr)
       AddrId: rd_data = id_rd;
       AddrBuild: rd_data = build_rd;
+      AddrLimits: rd_data = limits_rd;
       AddrProfNk: rd_data = prof_nk_rd;
       AddrProfCtl: rd_data = prof_ctl_rd;
       AddrCommit: rd_data = '0;

@@ -5,6 +5,7 @@ from dataclasses import dataclass
 # register map
 ID = 0x000
 BUILD = 0x004
+LIMITS = 0x008
 PROF_NK = 0x010
 PROF_CTL = 0x014
 COMMIT = 0x018
@@ -24,9 +25,9 @@ CNT_CLEAR = 0x04C
 READY_WAIT = 3
 
 COUNTERS = [CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN]
-MAPPED = ([ID, BUILD, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE] + COUNTERS
+MAPPED = ([ID, BUILD, LIMITS, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE] + COUNTERS
           + [CNT_CLEAR])
-RO = [ID, BUILD, STATUS] + COUNTERS
+RO = [ID, BUILD, LIMITS, STATUS] + COUNTERS
 WO = [COMMIT, CNT_CLEAR]
 
 
@@ -54,7 +55,6 @@ IRQ_OVERRUN = 3
 
 COUNT_MAX = (1 << 32) - 1
 ID_MAGIC = 0xC5EC
-PAR_MAX = 32
 T_MAX = 16
 CW_MIN_CYCLES = 11
 BLOCK_MAX_BEATS = 64
@@ -62,7 +62,23 @@ ILV_MAX = 4
 
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4)
-BUILDS = {"large": LARGE, "small": SMALL}
+# the register block of the reduced top-level build
+REDUCED = dict(GF_M=8, BEAT_SYMS=4, N_MAX=63, ETA_MAX=1, HDR_ROWS=24, HDR_BITS=64, HDR_SEQS=1,
+               T_LIMIT=4, ILV_LIMIT=1)
+BUILDS = {"large": LARGE, "small": SMALL, "reduced": REDUCED}
+
+# size limits that a build leaves at their defaults
+LIMIT_DEFAULTS = dict(HDR_ROWS=24, HDR_BITS=384, HDR_SEQS=16, T_LIMIT=T_MAX, ILV_LIMIT=ILV_MAX)
+
+
+def limit(build, name):
+    return build.get(name, LIMIT_DEFAULTS[name])
+
+
+def limits_word(build):
+    """LIMITS as the interface specification lays it out."""
+    return (limit(build, "ILV_LIMIT") | (limit(build, "HDR_SEQS") << 8)
+            | (limit(build, "HDR_ROWS") << 16) | (limit(build, "HDR_BITS") << 23))
 
 
 @dataclass(frozen=True)
@@ -110,15 +126,17 @@ class Profile:
 RESET_PROFILES = {
     "large": Profile(n=544, k=514, t=15, tag=0xA5),
     "small": Profile(n=255, k=223, t=16, tag=0x3C),
+    "reduced": Profile(n=63, k=55, t=4, tag=0x5D),
 }
 
 
 def profile_ok(prof, build):
     """Commit rules of the interface specification. No H bank is valid in this release."""
-    return (1 <= prof.t <= T_MAX and prof.n - prof.k == 2 * prof.t
+    return (1 <= prof.t <= limit(build, "T_LIMIT") and prof.n - prof.k == 2 * prof.t
             and CW_MIN_CYCLES * build["BEAT_SYMS"] <= prof.n <= build["N_MAX"]
             and prof.eta <= build["ETA_MAX"] and prof.hbank == 0
-            and prof.ilv != 3 and prof.n << prof.ilv <= BLOCK_MAX_BEATS * build["BEAT_SYMS"])
+            and prof.ilv != 3 and prof.depth <= limit(build, "ILV_LIMIT")
+            and prof.n << prof.ilv <= BLOCK_MAX_BEATS * build["BEAT_SYMS"])
 
 
 def strobe_mask(strb):
@@ -260,7 +278,9 @@ class RegsModel:
         if addr == ID:
             return (ID_MAGIC << 16) | (b["GF_M"] << 8) | b["BEAT_SYMS"]
         if addr == BUILD:
-            return b["N_MAX"] | (b["ETA_MAX"] << 12) | (PAR_MAX << 16)
+            return b["N_MAX"] | (b["ETA_MAX"] << 12) | (2 * limit(b, "T_LIMIT") << 16)
+        if addr == LIMITS:
+            return limits_word(b)
         if addr == PROF_NK:
             return self.shadow.nk_word()
         if addr == PROF_CTL:

@@ -233,9 +233,12 @@ async def reset_values(dut):
     tb = await Bench.create(dut)
     prof = tb.reset_prof
     b = tb.build
+    limit = {name: rm.limit(b, name) for name in rm.LIMIT_DEFAULTS}
     expect = {
         rm.ID: 0xC5EC0000 | (b["GF_M"] << 8) | b["BEAT_SYMS"],
-        rm.BUILD: b["N_MAX"] | (b["ETA_MAX"] << 12) | (32 << 16),
+        rm.BUILD: b["N_MAX"] | (b["ETA_MAX"] << 12) | (2 * limit["T_LIMIT"] << 16),
+        rm.LIMITS: (limit["ILV_LIMIT"] | limit["HDR_SEQS"] << 8 | limit["HDR_ROWS"] << 16
+                    | limit["HDR_BITS"] << 23),
         rm.PROF_NK: prof.n | (prof.k << 16),
         rm.PROF_CTL: prof.t | (prof.tag << 24),
     }
@@ -348,7 +351,7 @@ async def unmapped_addresses(dut):
     tb = await Bench.create(dut)
     rng = tb.rng
     tb.evt_mode = "random"
-    addrs = [0x001, 0x002, 0x003, 0x008, 0x00C, 0x012, 0x028, 0x02C, 0x031, 0x050, 0x054,
+    addrs = [0x001, 0x002, 0x003, 0x00C, 0x012, 0x028, 0x02C, 0x031, 0x050, 0x054,
              0x0FC, 0x100, 0x800, 0xFFC, 0x1030, 0x1002, 0x1600, 0x1818, 0x1FFC, 0x1FFF,
              0x2030, 0x2838, 0x2ABC, 0x2FFC, 0x3000, 0x3010, 0x3FFC, 0x3FFF]
     while len(addrs) < 60:
@@ -521,7 +524,7 @@ async def presetn_mid_traffic(dut):
         if choice < 0.3:
             tb.apb.read_nowait(rng.choice(rm.MAPPED))
         elif choice < 0.4:
-            tb.apb.read_nowait(rng.choice([0x008, 0x1030, 0x2FFC]), error_expected=True)
+            tb.apb.read_nowait(rng.choice([0x00C, 0x1030, 0x2FFC]), error_expected=True)
         elif choice < 0.55:
             prof = valid_profile()
             tb.apb.write_nowait(rm.PROF_NK, prof.nk_word())

@@ -36,6 +36,18 @@ def test_regs(build):
         extra_env={"CRS_REGS_BUILD": build})
 
 
+def test_regs_reduced():
+    """Reset values, BUILD and LIMITS of the reduced build's register block."""
+    prof = rm.RESET_PROFILES["reduced"]
+    params = dict(rm.BUILDS["reduced"])
+    params["RESET_PROFILE"] = f"41'h{prof.packed():x}"
+    sources = [rtl("rtl/pkg/crs_pkg.sv"), rtl("rtl/regs/crs_hbank.sv"),
+               rtl("rtl/regs/crs_regs.sv"), rtl("rtl/chk/crs_regs_chk.sv"),
+               rtl("rtl/chk/crs_hbank_chk.sv")]
+    run("crs_regs", "regs_tb", HERE, sources, str(BUILD_DIR / "reduced"), parameters=params,
+        testcase="reset_values", extra_env={"CRS_REGS_BUILD": "reduced"})
+
+
 def test_reset_sync():
     sources = [rtl("rtl/common/crs_reset_sync.sv")]
     run("crs_reset_sync", "reset_sync_tb", HERE, sources, str(BUILD_DIR / "reset_sync"))
@@ -57,7 +69,7 @@ def test_header_syntax():
 def test_header_values():
     d = header_defines()
     offsets = {
-        "ID": rm.ID, "BUILD": rm.BUILD, "PROF_NK": rm.PROF_NK, "PROF_CTL": rm.PROF_CTL,
+        "ID": rm.ID, "BUILD": rm.BUILD, "LIMITS": rm.LIMITS, "PROF_NK": rm.PROF_NK, "PROF_CTL": rm.PROF_CTL,
         "COMMIT": rm.COMMIT, "STATUS": rm.STATUS, "IRQ_STATUS": rm.IRQ_STATUS,
         "IRQ_ENABLE": rm.IRQ_ENABLE, "CNT_CW": rm.CNT_CW, "CNT_CORR": rm.CNT_CORR,
         "CNT_RESCUE": rm.CNT_RESCUE, "CNT_TIMEOUT": rm.CNT_TIMEOUT, "CNT_FAIL": rm.CNT_FAIL,
@@ -71,6 +83,8 @@ def test_header_values():
     fields = {
         "ID_MAGIC": (16, 16), "ID_SYM_BITS": (8, 8), "ID_BEAT_SYMS": (0, 8),
         "BUILD_N_MAX": (0, 10), "BUILD_ETA_MAX": (12, 3), "BUILD_PAR_MAX": (16, 6),
+        "LIMITS_ILV_LIMIT": (0, 3), "LIMITS_HDR_CONTEXTS": (8, 5), "LIMITS_HDR_ROWS": (16, 5),
+        "LIMITS_HDR_BITS": (23, 9),
         "PROF_NK_N": (0, 10), "PROF_NK_K": (16, 10), "PROF_CTL_T": (0, 5),
         "PROF_CTL_ETA": (8, 3), "PROF_CTL_SOFT": (12, 1), "PROF_CTL_HBANK": (16, 2),
         "PROF_CTL_ILV": (20, 2), "PROF_CTL_TAG": (24, 8), "STATUS_RX_TAG": (0, 8), "STATUS_TX_TAG": (8, 8),
