@@ -352,7 +352,30 @@ module crs_hbank
     end
   end
 
-  // read data
+  // read data, unused bits as zero
+  code_reg_t   code_rd;
+  search_reg_t search_rd;
+  steps_reg_t  steps_rd;
+
+  assign code_rd = '{
+          pad_basis: '0,
+          basis: code_q.basis,
+          pad_mode: '0,
+          mode: code_q.mode,
+          k: code_q.k,
+          n: code_q.n,
+          pad_m: '0,
+          m: code_q.m
+      };
+  assign search_rd = '{
+          bias: search_q.bias,
+          pad_dt: 1'b0,
+          delta_t: search_q.delta_t,
+          pad_seqs: '0,
+          seqs: search_q.seqs
+      };
+  assign steps_rd = '{pad: '0, steps: steps_q.steps};
+
   always_comb begin
     hbank_rdata = '0;
     if (is_row) begin
@@ -363,9 +386,9 @@ module crs_hbank
       hbank_rdata = APB_DATA_W'(limit_kept[limit_idx]);
     end else begin
       case (hbank_offset)
-        OffCode: hbank_rdata = code_q;
-        OffSearch: hbank_rdata = search_q;
-        OffSteps: hbank_rdata = steps_q;
+        OffCode: hbank_rdata = code_rd;
+        OffSearch: hbank_rdata = search_rd;
+        OffSteps: hbank_rdata = steps_rd;
         OffMetricLow: hbank_rdata = metric_q[3:0];
         OffMetricHigh: hbank_rdata = metric_q[7:4];
         default: hbank_rdata = '0;
