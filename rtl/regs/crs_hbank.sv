@@ -99,7 +99,7 @@ module crs_hbank
   search_reg_t                                                    search_q;
   steps_reg_t                                                     steps_q;
   logic        [            7:0][HDR_ENTRY_W-1:0]                 metric_q;
-  logic        [HDR_SEQ_MAX-1:0][     LimitW-1:0]                 limit_q;
+  logic        [   HDR_SEQS-1:0][     LimitW-1:0]                 limit_q;
   logic        [HDR_SEQ_MAX-1:0][     LimitW-1:0]                 limit_kept;
 
   logic                                                           content_wr;
@@ -130,20 +130,24 @@ module crs_hbank
         OffSteps: steps_q <= steps_reg_t'(merge_word(steps_q, hbank_wdata, hbank_wmask));
         OffMetricLow: metric_q[3:0] <= merge_word(metric_q[3:0], hbank_wdata, hbank_wmask);
         OffMetricHigh: metric_q[7:4] <= merge_word(metric_q[7:4], hbank_wdata, hbank_wmask);
-        default: begin
-          if (is_limit) begin
-            limit_q[limit_idx] <=
-                LimitW'(merge_word(APB_DATA_W'(limit_kept[limit_idx]), hbank_wdata, hbank_wmask));
-          end
-        end
+        default: ;
       endcase
     end
   end
 
-  // A bank built with fewer sequences reads the limits above them as zero.
-  always_comb begin
-    for (int unsigned seq = 0; seq < HDR_SEQ_MAX; seq++) begin
-      limit_kept[seq] = (seq < HDR_SEQS) ? limit_q[seq] : '0;
+  // A bank built with fewer sequences has no limits above them. Their words
+  // read as zero, and a write to one is checked as any descriptor write.
+  for (genvar seq = 0; seq < HDR_SEQ_MAX; seq++) begin : g_limit
+    if (seq < HDR_SEQS) begin : g_kept
+      always_ff @(posedge clk) begin
+        if (content_wr && is_limit && (limit_idx == 4'(seq))) begin
+          limit_q[seq] <= LimitW'(merge_word(APB_DATA_W'(limit_q[seq]), hbank_wdata, hbank_wmask));
+        end
+      end
+
+      assign limit_kept[seq] = limit_q[seq];
+    end else begin : g_absent
+      assign limit_kept[seq] = '0;
     end
   end
 

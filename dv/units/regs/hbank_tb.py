@@ -2,6 +2,7 @@
 
 import logging
 import os
+import random
 import sys
 from pathlib import Path
 
@@ -27,6 +28,10 @@ BASE = (0x1000, 0x2000)
 CTRL, CODE, SEARCH, STEPS, METRIC_LOW, METRIC_HIGH, LIMIT = (0x800, 0x804, 0x808, 0x80C, 0x810,
                                                             0x814, 0x840)
 MODES = {"cyclic": 0, "squaring": 1, "hybrid": 2}
+# implemented bits of the descriptor words, the rest read as zero
+DESC_MASKS = {CODE: 0x13FFFF0F, SEARCH: 0xFFFF7F1F, STEPS: 0x3FF, METRIC_LOW: 0xFFFFFFFF,
+              METRIC_HIGH: 0xFFFFFFFF}
+LIMIT_MASK = 0x1FFF
 
 
 def row_addr(bank, row, word):
@@ -37,6 +42,9 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.build = rm.BUILDS[os.environ["CRS_REGS_BUILD"]]
+        self.rows = rm.limit(self.build, "HDR_ROWS")
+        self.words = rm.limit(self.build, "HDR_BITS") // 32
+        self.seqs = rm.limit(self.build, "HDR_SEQS")
         self.errors = []
         self.waits = []
 
@@ -102,11 +110,27 @@ class Bench:
         await RisingEdge(self.dut.clk)
         return value
 
+    def row_addrs(self, bank):
+        return [row_addr(bank, row, word) for row in range(self.rows) for word in range(self.words)]
+
+    def desc_addrs(self, bank):
+        return [BASE[bank] + offset for offset in DESC_MASKS] + \
+            [BASE[bank] + LIMIT + 4 * seq for seq in range(16)]
+
+    def kept(self, addr, value):
+        """What a word reads after a write of value into a bank that takes it."""
+        offset = addr & 0xFFF
+        if offset < 0x800:
+            return value
+        if offset >= LIMIT:
+            return value & LIMIT_MASK if (offset - LIMIT) // 4 < self.seqs else 0
+        return value & DESC_MASKS[offset]
+
     async def load(self, bank, code, settings, basis=0, rows=True):
         """Write H and the descriptor of a bank whose valid bit is clear."""
         if rows:
-            for row in range(24):
-                for word in range(12):
+            for row in range(self.rows):
+                for word in range(self.words):
                     value = 0
                     for bit in range(32):
                         column = word * 32 + bit
@@ -338,3 +362,101 @@ async def datapath_view(dut):
         assert (desc >> 6) & 0x1FF == code.bits
         assert (desc >> 15) & 0x1F == code.parity_bits
         assert (desc >> 20) & 0x1FF == code.info_bits
+
+
+@cocotb.test()
+async def limits_above_contexts(dut):
+    """LIMIT_y at and above HDR_CONTEXTS on a free, a valid and an in-use bank."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(cocotb.RANDOM_SEED)
+    code = header_code(15, 9)
+    limits = [256] * tb.seqs
+    await tb.load(0, code, settings_with(CORRELATION, limits))
+    addrs = [BASE[0] + LIMIT + 4 * seq for seq in range(16)]
+
+    # free bank: every word takes its write, the words above the contexts keep nothing
+    written = {addr: rng.getrandbits(32) for addr in addrs}
+    for addr, value in written.items():
+        await tb.write(addr, value)
+    for addr, value in written.items():
+        assert await tb.read(addr) == tb.kept(addr, value), f"{addr:#x}"
+    # the decoder's view, limit y in bits 148 + 9y of the bank's descriptor
+    desc = int(dut.regs_hdr_hbank_desc_q.value) & ((1 << 292) - 1)
+    for seq, addr in enumerate(addrs):
+        assert (desc >> (148 + 9 * seq)) & 0x1FF == tb.kept(addr, written[addr]) & 0x1FF, seq
+
+    # a write above the contexts is a descriptor write, so a control write behind it waits
+    for addr, limit in zip(addrs, limits):
+        await tb.write(addr, limit)
+    for seq in range(tb.seqs, 16):
+        mark = len(tb.waits)
+        tb.apb.write_nowait(addrs[seq], rng.getrandbits(32))
+        tb.apb.write_nowait(BASE[0] + CTRL, 1)
+        await tb.apb.wait()
+        await RisingEdge(dut.clk)
+        assert tb.errors[-2:] == [(addrs[seq], 1, 0), (BASE[0] + CTRL, 1, 0)], tb.errors[-2:]
+        assert 1 <= len(tb.waits[mark:]) <= 3, tb.waits[mark:]
+        await tb.write(BASE[0] + CTRL, 0)
+
+    # valid bank: every limit word is refused and nothing changes
+    await tb.write(BASE[0] + CTRL, 1)
+    before = {addr: await tb.read(addr) for addr in addrs}
+    for addr in addrs:
+        await tb.write(addr, rng.getrandbits(32), err=True)
+    assert {addr: await tb.read(addr) for addr in addrs} == before
+
+    # bank in use, by a header or by a profile, with valid clear
+    await tb.write(BASE[0] + CTRL, 0)
+    for signal in ("front_regs_hbank_use_q", "hdr_regs_hbank_busy_q"):
+        getattr(dut, signal).value = 1
+        for addr in addrs:
+            await tb.write(addr, rng.getrandbits(32), err=True)
+        getattr(dut, signal).value = 0
+        await tb.idle(1)
+        assert {addr: await tb.read(addr) for addr in addrs} == before, signal
+
+    # free again, and the bank still passes its check
+    for seq in range(tb.seqs, 16):
+        await tb.write(addrs[seq], rng.getrandbits(32))
+        assert await tb.read(addrs[seq]) == 0
+    await tb.validate(0, True)
+    assert {addr: await tb.read(addr) for addr in addrs} == before
+
+
+@cocotb.test()
+async def presetn_keeps_every_word(dut):
+    """Every row and descriptor word of both banks reads back unchanged after presetn."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(cocotb.RANDOM_SEED + 1)
+
+    # bank 0 valid over random rows, bank 1 with random words and valid clear
+    code = header_code(15, 9)
+    await tb.load(0, code, settings_with(CORRELATION, [256] * tb.seqs), rows=False)
+    expect = {}
+    for addr in tb.row_addrs(0) + tb.row_addrs(1) + tb.desc_addrs(1):
+        value = rng.getrandbits(32)
+        await tb.write(addr, value)
+        expect[addr] = tb.kept(addr, value)
+    for addr in tb.desc_addrs(0):
+        expect[addr] = await tb.read(addr)
+    await tb.write(BASE[0] + CTRL, 1)
+    for addr, value in expect.items():
+        assert await tb.read(addr) == value, f"{addr:#x} before presetn"
+
+    # presetn alone, the datapaths stay out of reset
+    await tb.assert_reset()
+    await tb.idle(3)
+    await tb.release()
+    await tb.apb.wait()
+    await tb.idle(4)
+    assert int(dut.dp_rst_edge_n.value) == 1
+    assert await tb.read(BASE[0] + CTRL) == 0
+    assert await tb.read(BASE[1] + CTRL) == 0
+    assert (await tb.read(rm.STATUS) >> 18) & 3 == 0
+    for addr, value in expect.items():
+        assert await tb.read(addr) == value, f"{addr:#x} changed over presetn"
+
+    # the kept descriptor still passes its check
+    await tb.validate(0, True)

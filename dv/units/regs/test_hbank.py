@@ -19,7 +19,11 @@ else:
     BUILD_DIR = ROOT / "build" / "regs"
 
 
-@pytest.mark.parametrize("build", ["large", "small"])
+# the cases that hold on a bank of fewer rows, bits and sequences
+REDUCED_CASES = ["limits_above_contexts", "presetn_keeps_every_word"]
+
+
+@pytest.mark.parametrize("build", ["large", "small", "reduced"])
 def test_hbank(build):
     prof = rm.RESET_PROFILES[build]
     params = dict(rm.BUILDS[build])
@@ -28,4 +32,5 @@ def test_hbank(build):
                rtl("rtl/regs/crs_regs.sv"), rtl("rtl/chk/crs_regs_chk.sv"),
                rtl("rtl/chk/crs_hbank_chk.sv")]
     run("crs_regs", "hbank_tb", HERE, sources, str(BUILD_DIR / build), parameters=params,
+        testcase=REDUCED_CASES if build == "reduced" else None,
         extra_env={"CRS_REGS_BUILD": build})
