@@ -23,6 +23,16 @@ module crs_regs_fv
 
   localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
   localparam int unsigned BeatSyms = 16;
+  localparam crs_profile_t ResetProfile = '{
+      ilv: '0,
+      tag: '0,
+      hbank: HBANK_NONE,
+      soft_en: 1'b0,
+      eta: '0,
+      t: T_W'(16),
+      k: N_W'(223),
+      n: N_W'(255)
+  };
 
   // depth rules of a commit
   function automatic logic depth_ok(input crs_profile_t prof);
@@ -51,10 +61,11 @@ module crs_regs_fv
   crs_profile_t enc_prof;
 
   crs_regs #(
-      .BEAT_SYMS(BeatSyms),
-      .N_MAX    (255),
-      .ETA_MAX  (4),
-      .GF_M     (8)
+      .BEAT_SYMS    (BeatSyms),
+      .N_MAX        (255),
+      .ETA_MAX      (4),
+      .GF_M         (8),
+      .RESET_PROFILE(ResetProfile)
   ) dut (
       .clk                     (clk),
       .rst_n                   (rst_n),

@@ -96,6 +96,51 @@ module crs_regs
     $error("crs_regs: unsupported T_LIMIT or ILV_LIMIT");
   end
 
+  // reset profile against the commit rules
+  localparam int unsigned ResetN = int'(RESET_PROFILE.n);
+  localparam int unsigned ResetK = int'(RESET_PROFILE.k);
+  localparam int unsigned ResetT = int'(RESET_PROFILE.t);
+  localparam int unsigned ResetEta = int'(RESET_PROFILE.eta);
+  localparam int unsigned ResetDepth = 1 << RESET_PROFILE.ilv;
+
+  if (ResetN < NMin) begin : g_reset_n_min
+    $error("crs_regs: reset profile n is below 11*BEAT_SYMS");
+  end
+
+  if (ResetN > N_MAX) begin : g_reset_n_max
+    $error("crs_regs: reset profile n is above N_MAX");
+  end
+
+  if (ResetK > ResetN || (ResetN - ResetK) % 2 != 0) begin : g_reset_parity_even
+    $error("crs_regs: reset profile n - k is not even");
+  end else if (ResetN - ResetK != 2 * ResetT) begin : g_reset_parity_t
+    $error("crs_regs: reset profile t is not (n - k)/2");
+  end
+
+  if (ResetT < 1 || ResetT > T_LIMIT) begin : g_reset_t
+    $error("crs_regs: reset profile t is outside 1 to T_LIMIT");
+  end
+
+  if (ResetEta > ETA_MAX) begin : g_reset_eta
+    $error("crs_regs: reset profile eta is above ETA_MAX");
+  end
+
+  if (RESET_PROFILE.ilv == IlvBad) begin : g_reset_ilv
+    $error("crs_regs: reset profile I is not 1, 2 or 4");
+  end else begin : g_reset_depth
+    if (ResetDepth > ILV_LIMIT) begin : g_limit
+      $error("crs_regs: reset profile I is above ILV_LIMIT");
+    end
+
+    if (ResetDepth * ResetN > BlockMax) begin : g_block
+      $error("crs_regs: reset profile I*n is above 64*BEAT_SYMS");
+    end
+  end
+
+  if (RESET_PROFILE.hbank != HBANK_NONE) begin : g_reset_hbank
+    $error("crs_regs: reset profile names an H bank");
+  end
+
   // counters, in address order
   localparam int unsigned CntCw = 0;
   localparam int unsigned CntCorr = 1;
