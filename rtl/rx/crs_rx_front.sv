@@ -487,15 +487,45 @@ module crs_rx_front
 
   // H banks in use by the receive side
   // A header that has just ended keeps its bank marked until it reaches the
-  // output row, where the header decoder marks it in turn.
+  // output row, where the header decoder marks it in turn. An aborted header
+  // keeps it for the same stages, and a header open in stage 2 keeps it while
+  // the strobe behind it adopts another profile in stage 1.
   logic [1:0] hbank_use_d;
+  logic [1:0] open_hbank_s2;
+  logic [1:0] abort_hbank_s2;
+  logic [1:0] abort_hbank_s3;
+  logic [1:0] abort_hbank_s4;
 
   function automatic logic [1:0] hbank_bits(input crs_hbank_e hbank);
     return {hbank == HBANK_1, hbank == HBANK_0};
   endfunction
 
   always_comb begin
-    hbank_use_d = hbank_bits(cur_prof_d.hbank);
+    open_hbank_s2  = '0;
+    abort_hbank_s2 = '0;
+    if (open_s2 && (open_ctx_s2.kind == KIND_HEADER)) begin
+      open_hbank_s2 = hbank_bits(open_ctx_s2.prof.hbank);
+    end
+    if (start_s2 && (kind_s2 == KIND_HEADER)) begin
+      open_hbank_s2 = open_hbank_s2 | hbank_bits(prof_s2.hbank);
+    end
+    if (old_abort_s2 && (open_ctx_s2.kind == KIND_HEADER)) begin
+      abort_hbank_s2 = hbank_bits(open_ctx_s2.prof.hbank);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_hbank_s3 <= '0;
+      abort_hbank_s4 <= '0;
+    end else begin
+      abort_hbank_s3 <= abort_hbank_s2;
+      abort_hbank_s4 <= abort_hbank_s3;
+    end
+  end
+
+  always_comb begin
+    hbank_use_d = hbank_bits(cur_prof_d.hbank) | open_hbank_s2 | abort_hbank_s3 | abort_hbank_s4;
     if (pend_valid_d) begin
       hbank_use_d = hbank_use_d |
           hbank_bits(pend_load_en ? regs_front_prof_q.hbank : pend_prof_s1.hbank);
