@@ -406,7 +406,7 @@ async def limits_above_contexts(dut):
         await tb.write(addr, rng.getrandbits(32), err=True)
     assert {addr: await tb.read(addr) for addr in addrs} == before
 
-    # bank in use, by a header or by a profile, with valid clear
+    # bank in use, marked by the receive side or by the header decoder, with valid clear
     await tb.write(BASE[0] + CTRL, 0)
     for signal in ("front_regs_hbank_use_q", "hdr_regs_hbank_busy_q"):
         getattr(dut, signal).value = 1
