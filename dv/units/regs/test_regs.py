@@ -69,7 +69,8 @@ def test_header_syntax():
 def test_header_values():
     d = header_defines()
     offsets = {
-        "ID": rm.ID, "BUILD": rm.BUILD, "LIMITS": rm.LIMITS, "PROF_NK": rm.PROF_NK, "PROF_CTL": rm.PROF_CTL,
+        "ID": rm.ID, "BUILD": rm.BUILD, "LIMITS": rm.LIMITS, "PROF_NK": rm.PROF_NK,
+        "PROF_CTL": rm.PROF_CTL,
         "COMMIT": rm.COMMIT, "STATUS": rm.STATUS, "IRQ_STATUS": rm.IRQ_STATUS,
         "IRQ_ENABLE": rm.IRQ_ENABLE, "CNT_CW": rm.CNT_CW, "CNT_CORR": rm.CNT_CORR,
         "CNT_RESCUE": rm.CNT_RESCUE, "CNT_TIMEOUT": rm.CNT_TIMEOUT, "CNT_FAIL": rm.CNT_FAIL,

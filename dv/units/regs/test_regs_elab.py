@@ -100,7 +100,8 @@ def test_regs_reset_rule(tool, rule, prof, message):
 
 @pytest.mark.parametrize("tool", [slang, verilator], ids=["slang", "verilator"])
 def test_regs_block_rule(tool):
-    """I·n above 64·W needs a depth that the reduced build refuses, so it runs on the large one."""
+    """I·n above 64·W needs a depth that the reduced build refuses, so it runs on the large
+    build."""
     prof = P(n=1023, k=991, t=16, ilv=2)
     code, output = tool("crs_regs", REGS_SOURCES, regs_parameters("large", prof))
     assert code != 0, f"{prof} elaborates"
