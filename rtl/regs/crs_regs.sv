@@ -69,6 +69,7 @@ module crs_regs
   // register map
   localparam logic [APB_ADDR_W-1:0] AddrId = 14'h000;
   localparam logic [APB_ADDR_W-1:0] AddrBuild = 14'h004;
+  localparam logic [APB_ADDR_W-1:0] AddrLimits = 14'h008;
   localparam logic [APB_ADDR_W-1:0] AddrProfNk = 14'h010;
   localparam logic [APB_ADDR_W-1:0] AddrProfCtl = 14'h014;
   localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
@@ -93,6 +94,51 @@ module crs_regs
   if (T_LIMIT < 1 || T_LIMIT > T_MAX || ILV_LIMIT < 1 || ILV_LIMIT > ILV_MAX ||
       (ILV_LIMIT & (ILV_LIMIT - 1)) != 0) begin : g_limit_check
     $error("crs_regs: unsupported T_LIMIT or ILV_LIMIT");
+  end
+
+  // reset profile against the commit rules
+  localparam int unsigned ResetN = int'(RESET_PROFILE.n);
+  localparam int unsigned ResetK = int'(RESET_PROFILE.k);
+  localparam int unsigned ResetT = int'(RESET_PROFILE.t);
+  localparam int unsigned ResetEta = int'(RESET_PROFILE.eta);
+  localparam int unsigned ResetDepth = 1 << RESET_PROFILE.ilv;
+
+  if (ResetN < NMin) begin : g_reset_n_min
+    $error("crs_regs: reset profile n is below 11*BEAT_SYMS");
+  end
+
+  if (ResetN > N_MAX) begin : g_reset_n_max
+    $error("crs_regs: reset profile n is above N_MAX");
+  end
+
+  if (ResetK > ResetN || (ResetN - ResetK) % 2 != 0) begin : g_reset_parity_even
+    $error("crs_regs: reset profile n - k is not even");
+  end else if (ResetN - ResetK != 2 * ResetT) begin : g_reset_parity_t
+    $error("crs_regs: reset profile t is not (n - k)/2");
+  end
+
+  if (ResetT < 1 || ResetT > T_LIMIT) begin : g_reset_t
+    $error("crs_regs: reset profile t is outside 1 to T_LIMIT");
+  end
+
+  if (ResetEta > ETA_MAX) begin : g_reset_eta
+    $error("crs_regs: reset profile eta is above ETA_MAX");
+  end
+
+  if (RESET_PROFILE.ilv == IlvBad) begin : g_reset_ilv
+    $error("crs_regs: reset profile I is not 1, 2 or 4");
+  end else begin : g_reset_depth
+    if (ResetDepth > ILV_LIMIT) begin : g_limit
+      $error("crs_regs: reset profile I is above ILV_LIMIT");
+    end
+
+    if (ResetDepth * ResetN > BlockMax) begin : g_block
+      $error("crs_regs: reset profile I*n is above 64*BEAT_SYMS");
+    end
+  end
+
+  if (RESET_PROFILE.hbank != HBANK_NONE) begin : g_reset_hbank
+    $error("crs_regs: reset profile names an H bank");
   end
 
   // counters, in address order
@@ -129,6 +175,16 @@ module crs_regs
     logic [1:0] pad_n;
     logic [9:0] n_max;
   } build_reg_t;
+
+  typedef struct packed {
+    logic [8:0] hdr_bits;
+    logic [1:0] pad_rows;
+    logic [4:0] hdr_rows;
+    logic [2:0] pad_contexts;
+    logic [4:0] hdr_contexts;
+    logic [4:0] pad_ilv;
+    logic [2:0] ilv_limit;
+  } limits_reg_t;
 
   typedef struct packed {
     logic [15-N_W:0] pad_k;
@@ -257,6 +313,7 @@ module crs_regs
 
   id_reg_t                                    id_rd;
   build_reg_t                                 build_rd;
+  limits_reg_t                                limits_rd;
   status_reg_t                                status_rd;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -651,6 +708,15 @@ module crs_regs
           pad_n: '0,
           n_max: 10'(N_MAX)
       };
+  assign limits_rd = '{
+          hdr_bits: 9'(HDR_BITS),
+          pad_rows: '0,
+          hdr_rows: 5'(HDR_ROWS),
+          pad_contexts: '0,
+          hdr_contexts: 5'(HDR_SEQS),
+          pad_ilv: '0,
+          ilv_limit: 3'(ILV_LIMIT)
+      };
   assign status_rd = '{
           pad: '0,
           bank_valid: regs_front_hbank_valid_q,
@@ -666,6 +732,7 @@ module crs_regs
     case (apb_paddr)
       AddrId: rd_data = id_rd;
       AddrBuild: rd_data = build_rd;
+      AddrLimits: rd_data = limits_rd;
       AddrProfNk: rd_data = prof_nk_rd;
       AddrProfCtl: rd_data = prof_ctl_rd;
       AddrCommit: rd_data = '0;
