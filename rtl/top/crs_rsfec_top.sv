@@ -77,6 +77,11 @@ module crs_rsfec_top
     $error("crs_rsfec_top: T_LIMIT must lie between 1 and T_MAX and cover the reset profile");
   end
 
+  // the profile fields are N_W bits wide, so a wider value would wrap unseen
+  if (RESET_N >= (1 << N_W) || RESET_K >= (1 << N_W)) begin : g_reset_width_check
+    $error("crs_rsfec_top: RESET_N and RESET_K must fit the N_W bits of a profile");
+  end
+
   localparam crs_profile_t ResetProfile = '{
       ilv: '0,
       tag: TAG_W'(RESET_TAG),

@@ -86,6 +86,7 @@ TOP_CASES = [
     ("parity_odd", 63, 56, "reset profile n - k is not even"),
     ("t_zero", 63, 63, "reset profile t is outside 1 to T_LIMIT"),
     ("t_above_limit", 63, 53, "reset profile t is outside 1 to T_LIMIT"),
+    ("n_wraps", 1024 + 63, 1024 + 55, "RESET_N and RESET_K must fit the N_W bits of a profile"),
 ]
 
 
