@@ -275,6 +275,38 @@ def test_bank_in_use_and_presetn():
     assert reg.read(regmap.STATUS)[0] >> 18 & 3 == 1
 
 
+def test_bank_words_without_reset_value():
+    """Rows and descriptor words read as unknown until written, keep the last accepted write
+    through presetn, and only the valid bits clear."""
+    build = BUILDS["small"]
+    reg = RegModel(build)
+    code = header_code(15, 9)
+    base = BANK[1]
+    descriptor = (CODE, SEARCH, STEPS, METRIC0, METRIC0 + 4) + tuple(LIMIT + 4 * y for y in range(16))
+    for offset in (0x000, 0x5EC) + descriptor:
+        assert reg.read(base + offset) == (None, False)
+    assert reg.read(base + CTRL) == (0, False)
+
+    # a byte of a word leaves the word unknown
+    assert reg.write(base + 0x040, 0xAB, strb=0x1) is False
+    assert reg.read(base + 0x040) == (None, False)
+    assert reg.write(base + 0x040, 0x1234_5600, strb=0xE) is False
+    assert reg.read(base + 0x040) == (0x1234_56AB, False)
+
+    # the last accepted write stays, a refused one changes nothing
+    assert program(reg, 1, code, TARGET) is False
+    written = dict(bank_writes(code, TARGET))
+    assert reg.write(base + 0x040, 0xFFFF, edge=None) is True
+    assert reg.write(base + SEARCH, 0, edge=None) is True
+    reg.reset(datapath=False)
+    assert reg.read(regmap.STATUS)[0] >> 19 & 1 == 0
+    assert reg.read(base + CTRL) == (0, False)
+    for offset in (0x000, 0x040, 0x5EC) + descriptor:
+        assert reg.read(base + offset) == (written[offset], False), hex(offset)
+    reg.reset()
+    assert reg.read(base + SEARCH) == (written[SEARCH], False)
+
+
 @pytest.mark.parametrize("name", ["large", "small"])
 def test_header_framing_and_results(name, words):
     build = BUILDS[name]

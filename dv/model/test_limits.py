@@ -44,6 +44,44 @@ def test_build_parameters():
         Build.from_parameters(dict(LOW, RESET_K=237))
 
 
+def test_limits_register():
+    """LIMITS gives ILV_LIMIT, HDR_CONTEXTS, HDR_ROWS and HDR_BITS, and ignores writes."""
+    low = Build.from_parameters(LOW)
+    cases = ((Build.large(), 4 | 16 << 8 | 24 << 16 | 384 << 23),
+             (Build.small(), 4 | 16 << 8 | 24 << 16 | 384 << 23),
+             (low, 2 | 3 << 8 | 20 << 16 | 64 << 23))
+    for build, word in cases:
+        reg = RegModel(build)
+        assert reg.read(regmap.LIMITS) == (word, False)
+        assert reg.write(regmap.LIMITS, 0) is False
+        assert reg.read(regmap.LIMITS) == (word, False)
+        assert reg.read(regmap.BUILD)[0] >> 16 == 2 * build.t_limit
+
+
+@pytest.mark.parametrize("state", ["free", "valid", "in use"])
+def test_limit_above_contexts(state):
+    """A LIMIT_y write with y at or above HDR_CONTEXTS keeps nothing and reads zero, with PSLVERR
+    exactly when the bank is valid or in use, and leaves the other words as they were."""
+    build = Build.from_parameters(LOW)
+    reg = RegModel(build)
+    code = header_code(7, 3)
+    settings = replace(TARGET, limits=TARGET.limits[:3])
+    for offset, value in bank_writes(code, settings):
+        if offset < 20 * 0x40 and offset % 0x40 < 8 or offset >= CTRL:
+            assert reg.write(BANK + offset, value) is False
+    if state != "free":
+        assert reg.write(BANK + CTRL, 1) is False
+    if state == "in use":
+        profile = Profile(11 * build.w, 11 * build.w - 4, 2, hbank=1, tag=7)
+        assert commit(reg, profile, 1) is False
+    before = {offset: reg.read(BANK + offset) for offset in range(0, 0x880, 4)}
+    for y in range(3, 16):
+        assert reg.write(BANK + LIMIT + 4 * y, 0x1FF) is (state != "free")
+        assert reg.read(BANK + LIMIT + 4 * y) == (0, False)
+    assert {offset: reg.read(BANK + offset) for offset in range(0, 0x880, 4)} == before
+    assert reg.banks[0].descriptor().limits == limits(*settings.limits)
+
+
 def test_commit_limits():
     build = Build.from_parameters(LOW)
     reg = RegModel(build)

@@ -777,7 +777,8 @@ def test_reg_map(name):
     assert reg.read(regmap.PROF_NK) == (reset.n | reset.k << 16, False)
     assert reg.read(regmap.PROF_CTL) == (reset.t, False)
     assert reg.read(regmap.STATUS) == (0, False)
-    for address in (0x008, 0x00C, 0x011, 0x028, 0x050, 0x1FFC, 0x2FFC, 0x3000):
+    assert reg.read(regmap.LIMITS) == (4 | 16 << 8 | 24 << 16 | 384 << 23, False)
+    for address in (0x00C, 0x011, 0x028, 0x050, 0x1FFC, 0x2FFC, 0x3000):
         assert reg.read(address) == (0, True)
         assert reg.write(address, 0xFFFFFFFF) is True
     assert reg.write(regmap.ID, 0) is False and reg.read(regmap.ID)[0] >> 16 == 0xC5EC
@@ -1033,6 +1034,51 @@ def test_bank_in_use_around_search_end():
     rx.reset(start + 60)
     assert reg.bank_in_use(0, start + 60) is True and reg.bank_in_use(0, start + 61) is False
     assert end > start + 60
+
+
+@pytest.mark.parametrize("how", ["strobe", "idle"])
+def test_bank_in_use_after_abort(how):
+    """A two-beat header on bank 0 aborted at edge A, by a payload strobe in its second beat or in
+    its ninth idle cycle, holds the bank for writes through A + 5 although the receive side has
+    left the bank at A."""
+    build = BUILDS["small"]
+    rng = np.random.default_rng(37)
+    code = header_code(31, 27)
+    named = Profile(200, 190, 5, hbank=1, tag=1)
+    other = replace(named, hbank=0, tag=2)
+    reg = RegModel(build)
+    rx = RxModel(build, build.reset_profile)
+    reg.attach("rx", rx)
+    for offset, value in bank_writes(code, TARGET):
+        assert reg.write(BANK0 + offset, value, edge=1) is False
+    assert reg.write(BANK0 + CTRL, 1, edge=2) is False
+    commit_rx(reg, rx, named, 5)
+
+    # the commit at the strobe's edge is adopted by the abort
+    start = 20
+    commit_rx(reg, rx, other, start)
+    bits = code.encode(rng.integers(0, 2, code.m * code.k))
+    symbols, flat = pack_header([7 if bit else 0 for bit in bits], build.m)
+    assert len(symbols) > build.w
+    stream = pcs.PcsStream(build, rng)
+    if how == "strobe":
+        stream.add(symbols[:build.w], levels=flat[:build.w * build.m], kind=1, start_idx=0)
+        stream.add(RsCode(build, other).encode(random_message(build, other, rng)), start_idx=0)
+        abort = start + 1
+    else:
+        stream.add(symbols, levels=flat, kind=1, start_idx=0, idle_after_beats={0: 9})
+        abort = start + 9
+    pcs.feed(rx, stream.cycles(), first_edge=start, finish_idles=40)
+    header = rx.codewords()[0]
+    assert (header["kind"], header["state"], header["abort"]) == (1, "aborted", how.replace("idle", "gap"))
+    assert header["end_edge"] == abort
+    assert rx.status(abort) == (other, None)
+
+    assert in_use_from(reg, abort + 2, abort + 6) == [True] * 4 + [False]
+    assert reg.write(BANK0 + CTRL, 0, edge=abort + 5) is True
+    assert reg.read(BANK0 + CTRL) == (1, False)
+    assert reg.write(BANK0 + CTRL, 0, edge=abort + 6) is False
+    assert reg.read(BANK0 + CTRL) == (0, False)
 
 
 @pytest.mark.parametrize("name", ["large", "small"])

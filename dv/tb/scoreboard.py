@@ -100,7 +100,10 @@ class Scoreboard:
         if slverr != record.slverr:
             self.errors.add(f"edge {edge}: read 0x{record.addr:04x} pslverr {int(record.slverr)}, "
                             f"expected {int(slverr)}")
-        if (record.addr & 0x3FFC) not in READ_LATE and data != record.data:
+        # a bank word never written has no defined value
+        if data is None:
+            self.notes.append(f"edge {edge}: read 0x{record.addr:04x} of a bank word never written")
+        elif (record.addr & 0x3FFC) not in READ_LATE and data != record.data:
             self.errors.add(f"edge {edge}: read 0x{record.addr:04x} = 0x{record.data:08x}, "
                             f"expected 0x{data:08x}")
 

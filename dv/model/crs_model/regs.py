@@ -6,6 +6,7 @@ from .tuser import SLOTS, slot_field
 
 ID = 0x000
 BUILD = 0x004
+LIMITS = 0x008
 PROF_NK = 0x010
 PROF_CTL = 0x014
 COMMIT = 0x018
@@ -23,7 +24,7 @@ CNT_CLEAR = 0x04C
 
 COUNTERS = (CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN)
 COUNTER_NAMES = dict(zip(COUNTERS, ("cw", "corr", "rescue", "timeout", "fail", "framing", "overrun")))
-REGISTERS = (ID, BUILD, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE) + COUNTERS + (CNT_CLEAR,)
+REGISTERS = (ID, BUILD, LIMITS, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE) + COUNTERS + (CNT_CLEAR,)
 
 PROF_NK_MASK = 0x03FF_03FF
 PROF_CTL_MASK = 0xFF33_171F
@@ -54,6 +55,11 @@ def release_edge(first_high):
 def handover_edge(first_high):
     """Edge at which the commit of the reset profile completes after presetn."""
     return release_edge(first_high) + HANDOVER_AFTER_RELEASE
+
+
+def limits_word(build):
+    return ((build.ilv_limit & 0x7) | (build.hdr_contexts & 0x1F) << 8 | (build.hdr_rows & 0x1F) << 16
+            | (build.hdr_bits & 0x1FF) << 23)
 
 
 def strobe_mask(strb):
@@ -146,7 +152,8 @@ class RegModel:
 
     # apb access, where unaligned addresses are taken as outside the map
     def read(self, addr, edge=None):
-        """Returns (data, pslverr). Releases at `edge` itself are not yet seen."""
+        """Returns (data, pslverr). Releases at `edge` itself are not yet seen. The data of a bank
+        row or descriptor word that was never written is None, because it has no reset value."""
         self.flush(edge)
         addr &= 0x3FFF
         bank = self._bank_of(addr)
@@ -161,6 +168,8 @@ class RegModel:
             return 0xC5EC << 16 | (build.m & 0xFF) << 8 | (build.w & 0xFF), False
         if addr == BUILD:
             return (build.n_max & 0x3FF) | (build.eta_max & 0x7) << 12 | (build.par_max & 0x3F) << 16, False
+        if addr == LIMITS:
+            return limits_word(build), False
         if addr == PROF_NK:
             return self.prof_nk, False
         if addr == PROF_CTL:

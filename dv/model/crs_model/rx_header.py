@@ -42,10 +42,11 @@ DEADLINE = 990
 ABANDON = DEADLINE - 8
 
 # bank holds, in edges seen by a write (two before it completes): after the end of a decode,
-# and after the last beat of a header released with timeout or overrun
+# after the last beat of a header released with timeout or overrun, and after an abort
 HOLD_AFTER_DECODE = 3
 HOLD_AFTER_BUSY = 4
 HOLD_AFTER_OVERRUN = 3
+HOLD_AFTER_ABORT = 3
 
 RECEIVED, VALID, LOW_CONFIDENCE, FAILURE = range(4)
 
@@ -246,11 +247,14 @@ def bank_code(descriptor, rows):
 
 
 class BankRegisters:
-    """Register contents of one H bank. Contents start at zero and survive presetn."""
+    """Register contents of one H bank. Rows and descriptor words have no reset value and survive
+    presetn. A word reads as None until each of its bits has been written, and the bank check and
+    the decoder take the unwritten bits as zero."""
 
     def __init__(self, sequences=SEQUENCES):
         self.rows = [[0] * ROW_WORDS for _ in range(ROWS)]
         self.words = {offset: 0 for offset in DESCRIPTOR_MASKS}
+        self.known = {}
         self.valid = False
         self.sequences = sequences
 
@@ -259,18 +263,21 @@ class BankRegisters:
         return LIMIT + 4 * self.sequences <= offset < LIMIT + 4 * SEQUENCES
 
     def read(self, offset):
-        if offset < ROWS * ROW_STRIDE:
-            return self.rows[offset // ROW_STRIDE][offset % ROW_STRIDE // 4]
         if offset == CTRL:
             return int(self.valid)
         if self.dropped(offset):
             return 0
+        if self.known.get(offset, 0) != offset_mask(offset):
+            return None
+        if offset < ROWS * ROW_STRIDE:
+            return self.rows[offset // ROW_STRIDE][offset % ROW_STRIDE // 4]
         return self.words[offset]
 
     def store(self, offset, data, mask):
         if self.dropped(offset):
             return
         mask &= offset_mask(offset)
+        self.known[offset] = self.known.get(offset, 0) | mask
         if offset < ROWS * ROW_STRIDE:
             row, word = offset // ROW_STRIDE, offset % ROW_STRIDE // 4
             self.rows[row][word] = self.rows[row][word] & ~mask | data & mask
@@ -322,16 +329,20 @@ class HeaderSide:
                 continue
             if cw.state == "open":
                 return True
-            if cw.state == "decoded" and edge <= self.hold_end(header):
+            if cw.state in ("decoded", "aborted") and edge <= self.hold_end(header):
                 return True
         return False
 
     @staticmethod
     def hold_end(header):
         """Last edge at which a closed header holds its bank, as a write two edges later sees it.
-        rst_n ends the hold at its own edge, which the write at that edge still sees."""
-        end = header["codeword"].end_edge
-        if header["outcome"] == "overrun":
+        An abort at edge A holds it through A + 3, for writes through A + 5. rst_n ends the hold
+        at its own edge, which the write at that edge still sees."""
+        cw = header["codeword"]
+        end = cw.end_edge
+        if cw.state == "aborted":
+            last = end + HOLD_AFTER_ABORT
+        elif header["outcome"] == "overrun":
             last = end + HOLD_AFTER_OVERRUN
         elif header["outcome"] == "busy":
             last = end + HOLD_AFTER_BUSY
