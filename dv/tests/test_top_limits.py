@@ -27,6 +27,7 @@ REDUCED_OPTIONS = dict(runner.TOP_OPTIONS, coverage=False)
 BUILDS = {
     "reduced": (runner.REDUCED, REDUCED_OPTIONS),
     "small": (dict(runner.SMALL, RESET_N=255, RESET_K=223, RESET_TAG=0), runner.top_options("small")),
+    "large": (dict(runner.LARGE, RESET_N=544, RESET_K=514, RESET_TAG=0), runner.top_options("large")),
 }
 
 
@@ -59,8 +60,16 @@ def test_reduced_rescue():
     run("reduced", "limit_rescue")
 
 
+def test_reduced_limit_above_contexts():
+    run("reduced", "limit_above_contexts")
+
+
 def test_small_build_register():
     run("small", "build_register")
+
+
+def test_large_build_register():
+    run("large", "build_register")
 
 
 def elaborate(parameters):

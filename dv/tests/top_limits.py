@@ -7,16 +7,16 @@ from crs_model import Profile
 from crs_model.header import RECEIVED, VALID, HeaderSettings, decode
 from crs_model.header_bench import CORRELATION, header_words
 from crs_model.header_codes import header_code
-from crs_model.regs import HBANK_BASE
-from crs_model.rx_header import (CODE, CTRL, LIMIT, ROW_STRIDE, SEARCH, BankDescriptor, bank_writes,
-                                 offset_in_map)
+from crs_model.regs import HBANK_BASE, RegModel
+from crs_model.rx_header import (ABANDON, CODE, CTRL, LIMIT, ROW_STRIDE, SEARCH, BankDescriptor,
+                                 bank_writes, offset_in_map, offset_mask, pack_header)
 
 from tb import apb as regs
 from tb.plan import Plan
 from tb.scoreboard import Scoreboard
 from tb.traffic import finish, seed_for, settle_and_read, setup
 from top_gates import rescue_word
-from top_header import HeaderPlan, header_problems, write_words
+from top_header import HeaderPlan, header_problems, payload_profile, write_words
 from top_interleave import check_blocks
 
 SEQUENCES_MAX = 16
@@ -29,6 +29,9 @@ DELTA_T = 4
 BIAS = -3
 STEP_LIMIT = 760
 LIMIT_SUM_MAX = 4096
+
+# a header search that outlasts presetn, its handover and the LIMIT_y writes after it
+SEARCH_AFTER_PRESETN = 250
 
 
 def full_codes():
@@ -100,15 +103,23 @@ async def status(registers):
 
 @cocotb.test()
 async def build_register(dut):
-    """BUILD gives N_MAX, ETA_MAX and PAR_MAX = 2·T_LIMIT, and ignores writes."""
+    """BUILD gives N_MAX, ETA_MAX and PAR_MAX = 2·T_LIMIT, LIMITS gives ILV_LIMIT, HDR_CONTEXTS,
+    HDR_ROWS and HDR_BITS, and both ignore writes."""
     bench, registers, _ = await setup(dut, seed_for(1701), 2000, galois_checks=False)
     build = bench.build
+    model = RegModel(build)
     expected = build.n_max | build.eta_max << 12 | 2 * build.t_limit << 16
-    await expect(registers, False, regs.BUILD, 0, False, "BUILD", expected)
-    await expect(registers, True, regs.BUILD, 0xFFFF_FFFF, False, "write to BUILD")
-    await expect(registers, False, regs.BUILD, 0, False, "BUILD after a write", expected)
+    limits = build.ilv_limit | build.hdr_contexts << 8 | build.hdr_rows << 16 | build.hdr_bits << 23
+    assert model.read(regs.BUILD) == (expected, False), "model disagrees on BUILD"
+    assert model.read(regs.LIMITS) == (limits, False), "model disagrees on LIMITS"
+    for address, name, value in ((regs.BUILD, "BUILD", expected), (regs.LIMITS, "LIMITS", limits)):
+        await expect(registers, False, address, 0, False, name, value)
+        await expect(registers, True, address, 0xFFFF_FFFF, False, f"write to {name}")
+        await expect(registers, False, address, 0, False, f"{name} after a write", value)
     await expect(registers, False, regs.ID, 0, False, "ID", 0xC5EC << 16 | build.m << 8 | build.w)
-    bench.log.info(f"BUILD 0x{expected:08x}, PAR_MAX {2 * build.t_limit}")
+    bench.log.info(f"BUILD 0x{expected:08x}, PAR_MAX {2 * build.t_limit}, LIMITS 0x{limits:08x}: "
+                   f"ILV_LIMIT {build.ilv_limit}, HDR_CONTEXTS {build.hdr_contexts}, "
+                   f"HDR_ROWS {build.hdr_rows}, HDR_BITS {build.hdr_bits}")
 
 
 @cocotb.test()
@@ -244,6 +255,15 @@ async def bank_limits(dut):
     await finish(bench, registers, coder, settle=10, check_tx=False)
 
 
+def traffic_bank(build):
+    """The largest of the traffic codes that fits the banks, with HDR_CONTEXTS sequences."""
+    fit = [nk for nk in ((15, 9), (15, 11), (7, 3), (7, 5)) if
+           rows_of((int(math.log2(nk[0] + 1)), *nk)) <= build.hdr_rows and
+           bits_of((int(math.log2(nk[0] + 1)), *nk)) <= build.hdr_bits]
+    settings = HeaderSettings.uniform(build.hdr_contexts, 256, delta_t=DELTA_T, bias=BIAS, table=CORRELATION)
+    return header_code(*fit[0]), settings
+
+
 def limit_profile(build, tag, hbank=0):
     """The longest profile with t = T_LIMIT and I = ILV_LIMIT, Chase at ETA_MAX."""
     depth = build.ilv_limit
@@ -265,11 +285,7 @@ async def limit_traffic(dut):
     n, t, depth = profile.n, profile.t, profile.depth
 
     # bank 0 with the largest code that fits and HDR_CONTEXTS sequences
-    fit = [nk for nk in ((15, 9), (15, 11), (7, 3), (7, 5)) if
-           rows_of((int(math.log2(nk[0] + 1)), *nk)) <= build.hdr_rows and
-           bits_of((int(math.log2(nk[0] + 1)), *nk)) <= build.hdr_bits]
-    code = header_code(*fit[0])
-    settings = HeaderSettings.uniform(build.hdr_contexts, 256, delta_t=DELTA_T, bias=BIAS, table=CORRELATION)
+    code, settings = traffic_bank(build)
     accesses = [(HBANK_BASE[0] + o, v) for o, v in mapped_writes(build, code, settings)]
     accesses.append((HBANK_BASE[0] + CTRL, 1))
     records = await write_words(registers, accesses)
@@ -367,3 +383,82 @@ async def limit_rescue(dut):
     _, flags, _ = plan.released_block(failing)
     bench.log.info(f"limit rescue: t = {t}, I = {depth}, eta = {profile.eta}, codeword with t + 2 errors "
                    f"released with {flags[0]}")
+
+
+async def limit_writes(registers, index, what, refused, words, sequences):
+    """LIMIT_y writes for each y of `sequences`, each read back as zero, then every other mapped
+    word of the bank read back as written. Returns the record of the last write."""
+    base = HBANK_BASE[index]
+    last = None
+    for y in sequences:
+        last = await expect(registers, True, base + LIMIT + 4 * y, 0x1000 | y, refused, f"{what}: LIMIT_{y}")
+        await expect(registers, False, base + LIMIT + 4 * y, 0, False, f"{what}: LIMIT_{y} read back", 0)
+    for offset, value in words.items():
+        await expect(registers, False, base + offset, 0, False, f"{what}: word 0x{offset:03x}", value)
+    return last
+
+
+@cocotb.test()
+async def limit_above_contexts(dut):
+    """LIMIT_y writes with y from HDR_CONTEXTS on to a free bank, a valid bank, a bank named by the
+    receive side's profile and a bank held only by a header search across presetn: PSLVERR exactly
+    when the bank is valid or in use, zero read back, and every other word of the bank unchanged."""
+    bench, registers, coder = await setup(dut, seed_for(1706), 30000)
+    build, m = bench.build, bench.build.m
+    contexts = build.hdr_contexts
+    assert contexts < SEQUENCES_MAX, "this build keeps every LIMIT_y"
+    above = range(contexts, SEQUENCES_MAX)
+    code, settings = traffic_bank(build)
+    descriptor = BankDescriptor.from_settings(code, settings)
+    writes = mapped_writes(build, code, settings)
+    words = {offset: value & offset_mask(offset) for offset, value in writes}
+
+    # both banks written whole, bank 0 valid
+    for base in HBANK_BASE:
+        records = await write_words(registers, [(base + offset, value) for offset, value in writes])
+        assert not any(r.slverr for r in records), "bank writes refused"
+    await expect(registers, True, HBANK_BASE[0] + CTRL, 1, False, "bank 0 valid")
+
+    await limit_writes(registers, 1, "free bank 1", False, words, above)
+    await limit_writes(registers, 0, "valid bank 0", True, words, above)
+
+    named = payload_profile(build, 0x51, hbank=1, t=min(4, build.t_limit))
+    assert not (await registers.commit(named, regs.COMMIT_RX)).slverr, "commit refused"
+    await ClockCycles(dut.clk, 4)
+    await limit_writes(registers, 0, "bank 0 named by the receive side", True, words, above)
+
+    # a header search on bank 0 that outlasts presetn and the LIMIT_y writes after it
+    _, levels = header_words(code, words=200)
+    long = [(row, descriptor.decode_time(decode(code, row, settings))) for row in levels]
+    long = [(row, busy) for row, busy in long if SEARCH_AFTER_PRESETN <= busy <= ABANDON]
+    assert long, "no header word with a search long enough"
+    row, busy = long[0]
+    symbols, flat = pack_header(row, m)
+    plan = Plan(bench, coder, named)
+    plan.filler()
+    strobe = plan.index
+    plan.codeword(word=symbols, levels=[flat[j * m:(j + 1) * m] for j in range(len(symbols))], kind=1)
+    last_beat = plan.index - (plan.stream.beat is None)
+    plan.filler()
+    plan.idle(8)
+    task = cocotb.start_soon(plan.run(registers))
+    while plan.start is None:
+        await ClockCycles(dut.clk, 1)
+    start = plan.start + strobe
+    hold_end = plan.start + last_beat + busy - 1 + 5
+    await bench.edge_at(start + 3)
+    reset = await bench.reset_assert("presetn")
+    assert reset.first == start + 4, f"presetn first seen at edge {reset.first}, planned {start + 4}"
+    await ClockCycles(dut.clk, 2)
+    await bench.reset_release(reset)
+    last = await limit_writes(registers, 0, "bank 0 held by a search after presetn", True, {}, above)
+    assert last.edge <= hold_end, f"last LIMIT_y write at edge {last.edge}, after the hold ending at {hold_end}"
+    await task
+
+    # the search over, the bank is free, and its kept words pass the bank check again
+    await bench.edge_at(hold_end + 4)
+    await limit_writes(registers, 0, "bank 0 after the search", False, words, above)
+    await expect(registers, True, HBANK_BASE[0] + CTRL, 1, False, "bank 0 valid again")
+    bench.log.info(f"LIMIT_y for y = {contexts} to {SEQUENCES_MAX - 1} on free, valid, named and held banks, "
+                   f"search of {busy} cycles from edge {start}, presetn at {reset.first}")
+    await finish(bench, registers, coder, settle=1100, check_tx=False)
