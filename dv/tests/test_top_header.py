@@ -63,6 +63,10 @@ def test_small_traffic():
     run("small", "bank_and_traffic,bank_rules")
 
 
+def test_small_bank_presetn():
+    run("small", "bank_words_presetn")
+
+
 def test_small_search():
     run("small", "reset_in_search,worst_case_words")
 

@@ -9,13 +9,13 @@ from crs_model.header_bench import CORRELATION, TARGET, header_words
 from crs_model.header_codes import header_code, join_levels, split_levels
 from crs_model.regs import HBANK_BASE, STATUS
 from crs_model.rx_header import (CHECK_CYCLES, CODE, CTRL, LIMIT, METRIC0, METRIC1, SEARCH, STEPS,
-                                 BankDescriptor, bank_writes, pack_header)
+                                 BankDescriptor, bank_writes, offset_mask, pack_header)
 
 from tb import apb as regs
 from tb.fields import rx_out_user, unpack_symbols
 from tb.plan import Plan
 from tb.scoreboard import Scoreboard
-from tb.traffic import seed_for, settle_and_read, setup
+from tb.traffic import finish, seed_for, settle_and_read, setup
 
 DESCRIPTOR = (CODE, SEARCH, STEPS, METRIC0, METRIC1) + tuple(LIMIT + 4 * y for y in range(16))
 OUTCOMES = ("corrected", "lowconf", "uncorr", "timeout", "overrun")
@@ -564,6 +564,63 @@ async def bank_rules(dut):
     board, failure = await check(bench, registers, coder, "bank rules")
     if failure:
         raise failure
+
+
+@cocotb.test()
+async def bank_words_presetn(dut):
+    """presetn alone after rows and descriptor words are written to both banks: row words and
+    every descriptor word read back as last written, a write refused before the reset changes
+    nothing, both valid bits clear, and CTRL alone makes bank 0 valid again."""
+    bench, registers, coder = await setup(dut, seed_for(1108), 20000, galois_checks=False)
+    rng = bench.rng
+    code = header_code(15, 9)
+    rows = (0x000, 0x040, 0x5EC)
+    assert not (await program_bank(registers, 0, code, TARGET)).slverr, "bank 0 refused"
+    written = [dict(bank_writes(code, TARGET)), {}]
+
+    # bank 1 left invalid: random words, one written twice and one a half at a time
+    for offset in rows + DESCRIPTOR:
+        written[1][offset] = rng.getrandbits(32)
+    await write_words(registers, [(HBANK_BASE[1] + o, v) for o, v in written[1].items()])
+    written[1][0x5EC] = rng.getrandbits(32)
+    await expect_write(registers, HBANK_BASE[1] + 0x5EC, written[1][0x5EC], False, "row word written again")
+    written[1][0x040] = rng.getrandbits(32)
+    for strobes in (0x3, 0xC):
+        record = await registers.write(HBANK_BASE[1] + 0x040, written[1][0x040], strobes)
+        assert not record.slverr, f"row write with strobes 0x{strobes:x} refused"
+    await expect_write(registers, HBANK_BASE[0] + 0x040, ~written[0][0x040] & 0xFFFF_FFFF, True,
+                       "row write to a valid bank")
+
+    async def read_back(when):
+        problems = []
+        for index, base in enumerate(HBANK_BASE):
+            for offset in rows + DESCRIPTOR:
+                expected = written[index][offset] & offset_mask(offset)
+                record = await registers.read(base + offset)
+                if record.slverr or record.data != expected:
+                    problems.append(f"bank {index} word 0x{offset:03x} {when}: 0x{record.data:08x}"
+                                    f"{' with pslverr' if record.slverr else ''}, expected 0x{expected:08x}")
+        return problems
+
+    # bank 1 read before the reset as well, so that a word read wrongly after it is told apart
+    problems = await read_back("before presetn")
+    record = await bench.reset_assert("presetn")
+    await ClockCycles(dut.clk, 3)
+    await bench.reset_release(record)
+    status = await registers.read(STATUS)
+    if status.data >> 18 & 3:
+        problems.append(f"bank valid bits {status.data >> 18 & 3} after presetn")
+    for index, base in enumerate(HBANK_BASE):
+        record = await registers.read(base + CTRL)
+        if record.slverr or record.data:
+            problems.append(f"bank {index} CTRL 0x{record.data:x} after presetn")
+    problems += await read_back("after presetn")
+    await expect_write(registers, HBANK_BASE[0] + CTRL, 1, False, "bank 0 valid with CTRL alone")
+    bench.log.info(f"{2 * len(rows + DESCRIPTOR)} bank words read back before and after presetn")
+    for problem in problems:
+        bench.log.error(problem)
+    assert not problems, f"{len(problems)} bank reads differ, first: {problems[0]}"
+    await finish(bench, registers, coder, settle=20, check_tx=False)
 
 
 @cocotb.test()
