@@ -134,6 +134,10 @@ def test_small_bank_in_use_search_end():
     run("small", "top_banks", "bank_in_use_search_end", extra_env=HEADER_ENV)
 
 
+def test_small_bank_in_use_abort():
+    run("small", "top_banks", "bank_in_use_abort", extra_env=HEADER_ENV)
+
+
 def test_large_profile_switches():
     run("large", "top_profiles", "switch_traffic")
 

@@ -1,3 +1,4 @@
+import functools
 from dataclasses import replace
 
 import cocotb
@@ -33,28 +34,36 @@ SPARE_ROW = 23 * 0x40 + 11 * 4
 # searches long enough that presetn and its handover are over well before they end
 SEARCH_CYCLES = (150, 700)
 
+# writes from the edge A of an abort, around A + 5, the last one that the hold covers
+ABORT_OFFSETS = (4, 5, 6, 7)
+ABORT_HOLD = 5
+
+# idle cycles after the first beat of a header that abort it in the last of them
+ABORT_GAP = 9
+
 
 class Trials:
     """Writes to bank 0 at each edge around the point where the receive side stops naming it."""
 
-    def __init__(self, bench, registers, coder, seed):
+    def __init__(self, bench, registers, coder, seed, code=(15, 9)):
         self.bench = bench
         self.registers = registers
         self.coder = coder
         self.build = bench.build
-        self.code = header_code(15, 9)
+        self.seed = seed
+        self.code = header_code(*code)
         self.named = payload_profile(self.build, 1, hbank=1, n=11 * self.build.w + 4, t=4)
         self.other = replace(self.named, hbank=0, tag=2)
         self.second_bank = replace(self.named, hbank=2, tag=3)
         bits = self.code.encode([bench.rng.getrandbits(1) for _ in range(self.code.info_bits)])
         self.clean = [7 if bit else 0 for bit in bits]
         self.outside = BankDescriptor.from_settings(self.code, TARGET).outside_search()
-        self.words = self._searched_words(seed)
         self.row_value = 0x5A00
         self.results = []
 
-    def _searched_words(self, seed):
-        _, levels = noisy_words(self.code, 64, 3.5, seed)
+    @functools.cached_property
+    def words(self):
+        _, levels = noisy_words(self.code, 64, 3.5, self.seed)
         words = []
         descriptor = BankDescriptor.from_settings(self.code, TARGET)
         for row in levels:
@@ -279,6 +288,37 @@ class Trials:
         await self.bench.edge_at(start + (search if busy else 0) + 20)
         await self.restore()
 
+    async def aborted_header(self, offset, how):
+        """A header on bank 0 that spans two beats, its strobe at edge s with a commit of a profile
+        without the bank at s, aborted at edge A by a payload strobe at symbol 0 of its second
+        beat or by the last of nine idle cycles after its first beat. The abort adopts the
+        commit, so only the header's hold refuses the CTRL write that completes at A + offset."""
+        w, m = self.build.w, self.build.m
+        bits = self.code.encode([self.bench.rng.getrandbits(1) for _ in range(self.code.info_bits)])
+        symbols, flat = pack_header([7 if bit else 0 for bit in bits], m)
+        assert len(symbols) > w, f"a header of {len(symbols)} symbols fits one beat"
+        per_symbol = [flat[j * m:(j + 1) * m] for j in range(len(symbols))]
+        plan = Plan(self.bench, self.coder, self.named)
+        plan.filler()
+        strobe = plan.index
+        if how == "strobe":
+            plan.strobe(kind=1)
+            plan.stream.put(symbols[:w], per_symbol[:w])
+            plan.codeword(errors=1)
+            abort = strobe + 1
+        else:
+            plan.codeword(word=symbols, levels=per_symbol, kind=1, gaps={1: ABORT_GAP})
+            abort = strobe + ABORT_GAP
+        plan.filler()
+        plan.idle(8)
+        task = await self.plan_started(plan)
+        start = plan.start + strobe
+        await self.probe(f"header aborted by {how}", offset, plan.start + abort + offset, row=False,
+                         refused=offset <= ABORT_HOLD, commit=start)
+        await task
+        await self.bench.rx_drain()
+        await self.restore()
+
     def _place_header(self, plan, levels):
         symbols, flat = pack_header(levels, self.build.m)
         m = self.build.m
@@ -353,4 +393,19 @@ async def bank_in_use_search_end(dut):
     for number, offset in enumerate(RELEASED_OFFSETS):
         await trials.released_header(offset, number, "busy")
         await trials.released_header(offset - 1, number, "overrun")
+    await finish(bench, registers, coder, trials)
+
+
+@cocotb.test()
+async def bank_in_use_abort(dut):
+    """CTRL writes around the end of the hold of a header aborted by a strobe or by idle cycles,
+    with the receive side moved off the bank by the abort."""
+    bench, registers, coder = await setup(dut, seed_for(1504), 40000)
+    trials = Trials(bench, registers, coder, seed_for(1504), code=(31, 27))
+    record = await program_bank(registers, 0, trials.code, TARGET)
+    assert not record.slverr, "bank 0 refused"
+    await trials.restore()
+    for offset in ABORT_OFFSETS:
+        await trials.aborted_header(offset, "strobe")
+        await trials.aborted_header(offset, "idle")
     await finish(bench, registers, coder, trials)
