@@ -32,6 +32,8 @@ SECONDS = {
     "test_bm_one_stage.py::test_bm_one_stage": 35,
     "test_top_chase.py::test_large_target_1023": 30,
     "test_top_chase.py::test_large_corners": 30,
+    "test_top.py::test_small_bank_in_use_abort": 15,
+    "test_top_limits.py::test_reduced_limit_above_contexts": 10,
 }
 
 
