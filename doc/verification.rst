@@ -510,7 +510,8 @@ Bank in-use edge
 The cases of ``dv/tests/top_banks.py`` program bank 0 with the (15,9) header
 code under a receive profile that names it, and then write the bank once at
 each of several edges around the point e where the receive side stops naming
-it. Every write and its read-back, with ``STATUS``, is compared with the
+it. The abort cases use the (31,27) code instead, because a header must span
+two beats of the small build to be aborted. Every write and its read-back, with ``STATUS``, is compared with the
 model, and the bank and profile are restored before the next write.
 
 A write at edge r sees the adoptions of edge r − 2. A codeword end at e adopts
@@ -523,7 +524,9 @@ edge of the interface specification (section H bank registers). For a decoded
 header that edge is E + 5, where E is the end of its decode, and the writes
 complete from E − 2 to E + 10. The cases of an ``rst_n`` pulse inside a search
 and of headers released with ``timeout`` or as an overrun place writes from
-one edge before their last refused edge to one or two edges after it.
+one edge before their last refused edge to one or two edges after it. An
+aborted header is last refused at A + 5, where A is the edge of the abort, and
+its writes complete from A + 4 to A + 7.
 
 .. list-table::
    :header-rows: 1
@@ -563,11 +566,37 @@ one edge before their last refused edge to one or two edges after it.
        on bank 1, the write completing at L + 5 to L + 7, and of an overrun
        header 10 cycles after a header on bank 0, at L + 4 to L + 6
      - ``CTRL`` valid cleared
+   * - ``test_top.py::test_small_bank_in_use_abort``
+     - the edge A at which a header is aborted, by a payload strobe at symbol
+       0 of its second beat or in the ninth idle cycle after its first beat,
+       with a commit of a profile without the bank at the header's strobe,
+       which the abort adopts
+     - ``CTRL`` valid cleared
 
 Around a header strobe, two APB transfers cannot complete at adjacent edges,
 so for writes at e − 1 to e + 1 the commit follows the write by two edges
 instead of completing at e. The spare row word lies past the 60 columns of the
 code, so it is stored and read back but never searched.
+
+Bank words and size limits
+--------------------------
+
+``test_top_limits.py`` runs on the reduced build, and its ``build_register``
+case on the small and large builds as well. ``BUILD`` and ``LIMITS`` are read
+against the model's values of the build parameters, and writes to them must
+leave them unchanged without PSLVERR. ``test_reduced_limit_above_contexts``
+writes ``LIMIT_y`` for every y from ``HDR_CONTEXTS`` to 15 on a free bank, a
+valid bank, a bank named by the receive profile, and a bank that only a
+header search holds after ``presetn`` has cleared its valid bit. Each write
+must complete with PSLVERR exactly when the bank is valid or in use and read
+back as zero, and every other mapped word of the bank must read as written.
+
+``test_top_header.py::test_small_bank_presetn`` writes row words and every
+descriptor word of both banks, bank 0 valid and bank 1 not, makes a write to
+the valid bank that is refused, and asserts ``presetn`` alone. Each word is
+read before and after the reset and must equal the last accepted write with
+its unused bits zero. Both valid bits must be clear after the reset, and
+``CTRL`` alone must make bank 0 valid again.
 
 Soft overload
 -------------
