@@ -253,7 +253,7 @@ Review of the size limits
 The size limits of a build (interface specification, section Size limits) and
 the reduced build of the gate-level checks were reviewed from the interface
 specification and the implementation document alone, after their RTL had been
-written. Rows marked open are listed in the README's known issues.
+written.
 
 .. list-table::
    :header-rows: 1
@@ -280,28 +280,42 @@ written. Rows marked open are listed in the README's known issues.
        n − k elaborates, and the block resets into a profile that a
        ``COMMIT`` would refuse.
      - high (on a build given such reset values)
-     - Open. Only t = (``RESET_N`` − ``RESET_K``)/2 ≤ ``T_LIMIT`` stops
-       elaboration. The shipped and reduced reset profiles pass every commit
-       rule.
-     - ``test_top_limits.py::test_elaboration_reset_t_limit`` (the t rule)
+     - Fixed. ``crs_regs`` stops elaboration with a message that names the
+       rule when its reset profile breaks any commit rule (n against 11·W and
+       ``N_MAX``, n − k, t, eta, I, I·n and the bank), and ``crs_rsfec_top``
+       when ``RESET_N`` or ``RESET_K`` does not fit a profile field.
+     - ``test_regs_elab.py`` (each rule broken in slang and Verilator, each
+       edge elaborating, the three builds), ``test_top_limits.py::test_elaboration_reset_t_limit``
    * - A header that is aborted (nine idle cycles, or a strobe inside it)
        has no row in the table of the edges at which a header stops holding
        its bank, so a later write to that bank has no specified outcome.
      - medium (unspecified)
-     - Open. The release edge of an aborted header is not specified or
-       tested.
-     - none
+     - Fixed. The interface specification gives A + 5, A being the edge of
+       the aborting strobe's beat or of the ninth idle cycle, as for an
+       overrun. ``crs_rx_front`` carries the bank of an aborting close through
+       the stages of a header end, and keeps an open header's bank while the
+       strobe behind it adopts another profile.
+     - ``test_top.py::test_small_bank_in_use_abort`` (writes at A + 4 to
+       A + 7 after a strobe and after nine idle cycles)
    * - A write to ``LIMIT_y`` with y at or above ``HDR_CONTEXTS`` on a valid
        or in-use bank: one rule says it completes without error and is not
        kept, another that such writes complete with PSLVERR.
      - medium (unspecified)
-     - Open. The tests avoid this case.
-     - none
+     - Fixed. Such a write follows the rules of every other descriptor word
+       (PSLVERR while the bank is in use or valid), and the words read zero
+       and keep nothing.
+     - ``test_top_limits.py::test_reduced_limit_above_contexts`` (a free, a
+       valid, a named and a searched bank), the register bench
+       (``limits_above_contexts``)
    * - After ``presetn`` the bank contents are said to be kept, while the
        register map gives every register a reset value of zero.
      - low (contradiction)
-     - Open.
-     - none
+     - Fixed in the specification. Bank rows and descriptor words have no
+       reset value and survive ``presetn``. Unused bits of ``CODE``,
+       ``SEARCH`` and ``STEPS``, which had read back as written, now read as
+       zero.
+     - ``test_top_header.py::test_small_bank_presetn``, the register bench
+       (``presetn_keeps_every_word``)
    * - The reduced build's headers change up to 60 bits, more symbols than
        its t + ``ETA_MAX`` = 5 corrections a stored word.
      - none (the documents did not say what a stored correction holds)
@@ -313,6 +327,7 @@ written. Rows marked open are listed in the README's known issues.
    * - ``BUILD`` shows ``N_MAX``, ``ETA_MAX`` and ``PAR_MAX`` but none of the
        interleave and H bank limits, so software finds them only by refusals.
      - low
-     - None. The requirements ask for no such register, and every refusal is
-       specified.
-     - ``test_top_limits.py::test_reduced_registers`` (``BUILD``)
+     - Fixed. ``LIMITS`` shows ``ILV_LIMIT``, ``HDR_CONTEXTS``, ``HDR_ROWS``
+       and ``HDR_BITS``, and the C register header has its fields.
+     - ``test_top_limits.py::test_reduced_registers``,
+       ``test_small_build_register`` and ``test_large_build_register``
