@@ -247,6 +247,78 @@ by a reviewer who had only the requirements and the plan.
        limit of 2-way and 4-way blocks, each followed at once by a block of
        another I and tag, every status slot checked)
 
+Errors-and-erasures decoding
+----------------------------
+
+The plan for errors-and-erasures decoding was reviewed in the same way before
+its design work. The RTL of the feature is not complete, so each row names the
+model test that covers it now and the RTL test that is still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A solver loaded with T_ρ to T_2t−1 alone ends with the high-order
+       evaluator only. At t = 16, ρ = 20 and three errors every error value
+       comes out right and every erasure value wrong, and nothing in the hard
+       path catches it.
+     - high
+     - A key-equation stage after the solver multiplies out Ω = Λ·T mod x^2t
+       from the full T, and the Chase winner pass uses it too.
+     - ``test_erasure.py::test_bound_splits`` (model against an independent
+       decoder and reedsolo, ρ = 2t, 2t − 2 with one error, 2t − 6 with
+       three); the unit bench of ``crs_key_equation``; top-level test not yet
+       written
+   * - Marks outside a codeword and all marks under ``ers_max`` = 0 were
+       ignored, which also lost the marks that open and close bursts. A burst
+       ending in a header's unused tail stayed open and marked the next
+       codeword whole, and a burst across a switch from ``ers_max`` 0 to 16
+       lost its erasures and raised a false marker error.
+     - high
+     - The burst state and the marker errors follow every accepted beat
+       whatever its codeword, kind and profile. Membership and ``ers_max``
+       gate only the effects.
+     - ``test_erasure.py::test_stream_marks_in_header_tail``,
+       ``test_stream_burst_across_blocks``, ``test_ers_max_zero``; top-level
+       test across ``ers_max`` switches not yet written
+   * - Dropped erasures kept their effects. At n = 544, t = 16, eta = 5,
+       ``ers_max`` = 8 and 20 marked symbols with 18 errors, the marked
+       confidences were already zero and the least-reliable list held only
+       correct unmarked symbols, so a codeword that Chase rescues without
+       marks was released uncorrectable.
+     - medium
+     - Payload confidences are stored unchanged, two least-reliable lists are
+       kept and one is chosen at the codeword's end, erasure positions score
+       zero only when the erasures are used, and headers keep the zeroing.
+     - ``test_erasure.py::test_dropped_rescued_with_marked_lrs``,
+       ``test_chase_dropped_as_without_marks``; top-level test not yet written
+   * - The failure rules tested the degree of Λ and not the solver's length L.
+       At t = 16, ρ = 30 and two errors with T_31 = 0, Λ ends as a nonzero
+       constant with L = 1, every other rule passes, and a word that is not a
+       codeword is released as corrected.
+     - high
+     - The decode fails when L differs from the degree of Λ, and roots are
+       counted against L, on the hard path and in the Chase lanes. The hard
+       path without erasures already had the rule on L.
+     - ``test_erasure.py::test_last_forney_syndrome_zero`` (ρ = 2t − 2, two
+       errors, flagged by the rule on L); top-level test not yet written
+   * - Same-beat marks could overlap bursts. With a burst open, an end at lane
+       15 and a start at lane 10 counted offsets twice, so Γ had double roots
+       and six wrong symbols left unflagged. With none open, a start at 30
+       and an end at 10 gave a run of negative length.
+     - high
+     - A same-beat start is taken only above an open burst's end, and an end
+       only at or above a new start's index. Other marks are marker errors,
+       runs are built from per-symbol mark bits, and Ψ' = 0 at any errata
+       position is a failure.
+     - ``test_erasure.py::test_same_beat_orders``,
+       ``test_stream_same_beat_marks``; the assertion of ``crs_erasure_chk``
+       that a codeword's runs are disjoint and inside the codeword
+
 Review of the size limits
 -------------------------
 
