@@ -45,3 +45,4 @@ rtl/tx/crs_encoder.sv
 rtl/regs/crs_hbank.sv
 rtl/regs/crs_regs.sv
 rtl/top/crs_rsfec_top.sv
+rtl/rx/crs_key_equation.sv

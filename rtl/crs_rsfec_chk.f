@@ -12,3 +12,4 @@ rtl/chk/crs_hbank_chk.sv
 rtl/chk/crs_encoder_chk.sv
 rtl/chk/crs_lrs_select_chk.sv
 rtl/chk/crs_chase_chk.sv
+rtl/chk/crs_key_equation_chk.sv

@@ -287,4 +287,7 @@ package crs_pkg;
     return (amount == '0) ? '0 : m - amount;
   endfunction
 
+  // key-equation stage of errors-and-erasures decoding, stages at the default folding
+  localparam int unsigned KEY_EQ_LATENCY = CW_MIN_CYCLES + 1;
+
 endpackage
