@@ -47,3 +47,4 @@ rtl/regs/crs_regs.sv
 rtl/top/crs_rsfec_top.sv
 rtl/rx/crs_erasure_pow.sv
 rtl/rx/crs_erasure.sv
+rtl/rx/crs_key_equation.sv
