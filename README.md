@@ -68,7 +68,11 @@ output known and passes its top-level case against the model.
 - Size limits as top-level parameters whose defaults are the shipped builds
   (largest t, largest interleave depth, header contexts and H bank size, and
   the Chase and root-search queues). A build with lower limits refuses through
-  APB every profile and H bank that it cannot decode. The reduced build of the
+  APB every profile and H bank that it cannot decode, and shows its limits in
+  the `BUILD` and `LIMITS` registers. Elaboration stops with a message that
+  names the rule when the reset profile breaks a commit rule, or when the
+  root-search replay, tags or picks or the Chase queue or contexts cannot
+  serve every profile that the limits let in. The reduced build of the
   gate-level checks uses them.
 - Profiles committed through APB4 and adopted at codeword boundaries, tags
   carried by every codeword, counters, sticky interrupt status and a C register
@@ -289,19 +293,17 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   The reduced case does
   not exercise more than one lane, one context, interleaving or a Chase list
   longer than one symbol, which only the RTL tests cover.
-- A review of the size limits (design review document, section Review of the
-  size limits) found faults. One is fixed, as elaboration now stops when the
-  replay, tags or picks of the root search or the Chase queue or contexts
-  cannot serve every profile that the limits let in (implementation
-  document, section Gate-level checks). The others are not fixed. A reset
-  profile is checked at elaboration only for its t, not for the other commit
-  rules.
-  The edge at which an aborted header stops holding its bank, the outcome of
-  a `LIMIT_y` write above `HDR_CONTEXTS` on a valid or in-use bank, and the
-  bank contents after `presetn` (kept, against a register map that gives zero
-  reset values) are not specified without contradiction, and no test pins
-  them. The shipped builds and the reduced build as given are not affected
-  by the reset profile fault.
+- Errors-and-erasures decoding, the second item of the later work, is not
+  built. The interface specification describes it (section Errors-and-erasures
+  decoding, with every field, bit and register that it adds marked †), and the
+  transaction-level model implements it, checked by its own tests against an
+  independent decoder and reedsolo (`dv/model/test_erasure.py`). Two of its
+  units are written and pass their own benches but are not instantiated in
+  `crs_rsfec_top`: `crs_erasure` (erasure locator and Forney syndromes, one
+  codeword every 11 cycles, 36 cycles) and `crs_key_equation` (the evaluator
+  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles). The block therefore ignores
+  burst marks and `ers_max`, its ports have the widths of the earlier
+  release, and no top-level test, synthesis or layout covers the feature.
 - The synthesis results (`make synth`) were not run again after the changes
   of this release, which leave the shipped builds' behaviour as it was but
   touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
