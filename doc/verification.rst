@@ -598,6 +598,44 @@ read before and after the reset and must equal the last accepted write with
 its unused bits zero. Both valid bits must be clear after the reset, and
 ``CTRL`` alone must make bank 0 valid again.
 
+Elaboration checks
+------------------
+
+``test_elab_limits.py`` elaborates the reduced build with slang, once as given
+and once for each size relation with one parameter broken (the replay, tags
+and picks of the root search, the Chase queue and the Chase contexts), and
+expects elaboration to stop with that relation's message and no other.
+``dv/units/regs/test_regs_elab.py`` breaks each commit rule in the reset
+profile of ``crs_regs`` in slang and in Verilator, checks that the edge of
+each rule still elaborates, breaks the rules that ``RESET_N`` and ``RESET_K``
+can reach through ``crs_rsfec_top``, and elaborates the three builds of the
+Makefile.
+
+Errors and erasures
+-------------------
+
+The feature is not yet built into the block, so it is checked in the model
+and in the benches of its first two units. ``dv/model/test_erasure.py`` checks
+every hard result of the model's errors-and-erasures decoder against a
+decoder written independently in the test (field tables from galois, a
+textbook solver on the Forney syndromes and a direct solve of the errata
+values) and, on GF(2^8), against reedsolo's erasure decoding where it finds a
+codeword. It covers 2ν + ρ = 2t at several splits, one symbol past the bound,
+ρ = 2t − 2 with two errors whose last Forney syndrome is zero, erasures on the
+first, the last and the parity symbols, marked symbols that are correct, the
+rule that uses or drops a codeword's erasures, Chase decoding with erasures
+against a reference Chase, and the burst order rules of the interface
+specification. Without marks the new decoder must give the result of the
+errors-only decoder on 300 random words per field.
+
+The bench of ``crs_erasure`` (``dv/units/erasure``) checks the erasure
+locator and the Forney syndromes against galois polynomials for t from 1 to
+16 and ρ from 0 to 2t in up to four runs, with codewords every 11 cycles, gaps
+and resets in mid-traffic. The bench of ``crs_key_equation``
+(``dv/units/key_equation``) checks Ω = Λ·T mod x^2t against galois products
+of random polynomials and of the model's decodes with erasures, and checks
+that the errata values from the unit's output give back the sent codeword.
+
 Soft overload
 -------------
 
