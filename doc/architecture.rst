@@ -294,6 +294,26 @@ sets with the same interleaved ``crs_syndrome``, and inserts the parity of all
 I codewords into the block's last 2t·I line symbols. Headers are never
 interleaved, and the front end gives every header mark I = 1.
 
+Erasure units
+-------------
+
+Errors-and-erasures decoding (interface specification, section
+Errors-and-erasures decoding) will place two units on the hard path, of which
+only these two are written so far and neither is instantiated yet.
+``crs_erasure`` will sit between the syndrome queue and ``crs_bm``. It takes a
+codeword's syndromes with ρ and up to four runs of erased offsets, and gives
+the erasure locator Γ(x) and the Forney syndromes T(x) = Γ(x)·S(x) mod x^2t. A
+pipelined exponentiator gives the first locator α^(n−1−j) of each run and a
+constant multiplication by α^−1 the next ones, and every step multiplies both
+Γ and T by (1 + X·x). The 33 steps are folded into three stages of 11, so the
+unit takes a codeword every 11 cycles at any ρ up to 32, with a fixed latency
+of 36 cycles, and a codeword whose erasures are not used leaves with Γ = 1 and
+T = S. ``crs_key_equation`` will follow the solver and multiply out the
+evaluator Ω(x) = Λ(x)·T(x) mod x^2t from the full T, because a solver loaded
+with T_ρ to T_2t−1 alone cannot give the low-order terms that the erasure
+values need. Its 408 products at t = 16 are folded over 11 cycles on 38
+multipliers, with a fixed latency of 12 cycles.
+
 Memories
 --------
 
