@@ -298,8 +298,8 @@ Erasure units
 -------------
 
 Errors-and-erasures decoding (interface specification, section
-Errors-and-erasures decoding) will place two units on the hard path, of which
-only these two are written so far and neither is instantiated yet.
+Errors-and-erasures decoding) adds two units to the hard path. Both are
+written and tested on their own benches, and neither is instantiated yet.
 ``crs_erasure`` will sit between the syndrome queue and ``crs_bm``. It takes a
 codeword's syndromes with ρ and up to four runs of erased offsets, and gives
 the erasure locator Γ(x) and the Forney syndromes T(x) = Γ(x)·S(x) mod x^2t. A
