@@ -313,4 +313,15 @@ package crs_pkg;
   // key-equation stage of errors-and-erasures decoding, stages at the default folding
   localparam int unsigned KEY_EQ_LATENCY = CW_MIN_CYCLES + 1;
 
+  // burst marks of s_axis_rx_tuser, above the start strobe fields
+  typedef struct packed {
+    logic [IDX_W-1:0] burst_end_idx;
+    logic             burst_end;
+    logic [IDX_W-1:0] burst_start_idx;
+    logic             burst_start;
+  } crs_burst_marks_t;
+
+  localparam int unsigned BURST_MARKS_W = $bits(crs_burst_marks_t);
+  localparam int unsigned BURST_MARKS_LATENCY = 1;
+
 endpackage
