@@ -24,7 +24,7 @@ BUILD = Build(CFG["GF_M"], W, CFG["N_MAX"], CFG["ETA_MAX"], CFG["GF_POLY"], CFG[
 # in_marks holds the mark fields of s_axis_rx_tuser from the lowest one up
 MARKS_LSB = min(low for _, low, _ in RX_IN_MARK_FIELDS)
 MARKS_W = sum(width for _, _, width in RX_IN_MARK_FIELDS)
-IDX_TOP = (1 << 6) - 1
+IDX_TOP = (1 << dict((name, width) for name, _, width in RX_IN_MARK_FIELDS)["burst_start_idx"]) - 1
 FIELDS = ("burst_start", "burst_start_idx", "burst_end", "burst_end_idx")
 
 # mark kinds a beat can be given, by the burst state before it
