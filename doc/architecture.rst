@@ -298,8 +298,15 @@ Erasure units
 -------------
 
 Errors-and-erasures decoding (interface specification, section
-Errors-and-erasures decoding) adds two units to the hard path. Both are
-written and tested on their own benches, and neither is instantiated yet.
+Errors-and-erasures decoding) adds units to the front end and the hard path.
+Those below are written and tested on their own benches, and none is
+instantiated yet.
+
+``crs_rx_marks`` will sit in the front end beside the input register. It keeps
+the burst state on every accepted beat and turns the beat's start and end
+marks into one mark bit per symbol, one cycle later, with a marker-error flag
+for each mark that the order rules ignore. Each lane compares its index with
+the start and the end index in parallel, so no lane waits on another.
 ``crs_erasure`` will sit between the syndrome queue and ``crs_bm``. It takes a
 codeword's syndromes with ρ and up to four runs of erased offsets, and gives
 the erasure locator Γ(x) and the Forney syndromes T(x) = Γ(x)·S(x) mod x^2t. A

@@ -628,6 +628,11 @@ against a reference Chase, and the burst order rules of the interface
 specification. Without marks the new decoder must give the result of the
 errors-only decoder on 300 random words per field.
 
+The bench of ``crs_rx_marks`` (``dv/units/rx_marks``) drives random marks,
+both accepted and both rejected same-beat orders, stray marks, indices of W or
+more, bursts held over many beats and idle cycles and ``rst_n`` with a burst
+open, at 48, 16 and 4 symbols a beat, and checks every mark bit, the burst
+state and the marker error of every beat against the model's burst tracker.
 The bench of ``crs_erasure`` (``dv/units/erasure``) checks the erasure
 locator and the Forney syndromes against galois polynomials for t from 1 to
 16 and ρ from 0 to 2t in up to four runs, with codewords every 11 cycles, gaps
