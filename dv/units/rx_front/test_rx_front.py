@@ -240,6 +240,7 @@ class Bench:
         self.beat_data = {}
         self.outputs = {}
         self.status = {}
+        self.hbank_use = {}
         self.ready_seen = {}
         self.rows_checked = 0
         self.at_falling_edge = False
@@ -286,6 +287,7 @@ class Bench:
         self.outputs[self.edge] = out
         self.status[self.edge] = (read(dut.front_regs_cur_tag_q),
                                   read(dut.front_regs_pend_q))
+        self.hbank_use[self.edge] = read(dut.front_regs_hbank_use_q)
         self.ready_seen[self.edge] = read(dut.s_axis_rx_tready)
         return out
 
@@ -882,6 +884,46 @@ async def random_blocks(dut):
     assert sum(row["eop_kind"] == KIND_HEADER for row in ends) >= 3
     assert any(row["eop"] and row["sop"] and row["eop_prof"] != row["sop_prof"] for row in rows)
     assert sum(row["abort"] for row in rows) >= 3
+
+
+@cocotb.test()
+async def header_bank_hold(dut):
+    """A header that ends or is aborted at edge e holds its bank in the flop through e + 4."""
+    bench = Bench(dut, seed=27)
+    width = bench.width
+    bench.hbank_valid = 0b11
+    syms = min(63, 2 * width + 3)
+    bench.model.hbank_syms = (syms, syms)
+    plain = bench.profile(0x91)
+    await bench.start(bench.profile(0x90, hbank=1))
+
+    # The register block reads the flop at the edge before a write completes, so a last
+    # refused write at e + 5 (interface specification, H bank registers) needs it set at e + 4.
+    def held(bank, start, end):
+        bit = 1 << (bank - 1)
+        for edge in range(start + 2, end + 5):
+            assert bench.hbank_use[edge] & bit, f"edge {edge}: bank {bank} free, end at {end}"
+        for edge in range(end + 5, end + 12):
+            assert not bench.hbank_use[edge] & bit, f"edge {edge}: bank {bank} held, end at {end}"
+
+    # last beat, then the commit adopted at the end
+    edges = await bench.run([beat(0, kind=KIND_HEADER), beat(commit=plain), beat()] + idles(14))
+    assert bench.out_for(edges[2])["eop"]
+    held(1, edges[0], edges[2])
+
+    # payload strobe inside the header, on bank 1
+    await bench.run([beat(0, commit=bench.profile(0x92, hbank=2))] + beats(10) + idles(3))
+    edges = await bench.run([beat(0, kind=KIND_HEADER), beat(commit=plain), beat(0)] +
+                            beats(10) + idles(14))
+    assert bench.out_for(edges[2])["abort"] and bench.out_for(edges[2])["sop"]
+    held(2, edges[0], edges[2])
+
+    # ninth idle cycle
+    await bench.run([beat(0, commit=bench.profile(0x93, hbank=1))] + beats(10) + idles(3))
+    edges = await bench.run([beat(0, kind=KIND_HEADER), beat(commit=plain)] + idles(9 + 14))
+    assert bench.out_for(edges[10])["abort"] and not bench.out_for(edges[10])["valid"]
+    held(1, edges[0], edges[10])
+    await bench.drain()
 
 
 BUILDS = {
