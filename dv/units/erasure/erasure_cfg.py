@@ -1,4 +1,5 @@
 import json
+import subprocess
 import sys
 from pathlib import Path
 
@@ -30,11 +31,25 @@ SOURCES = [
 ]
 
 
+def elaborate(params):
+    """Exit code and messages of slang on the unit with the given parameters."""
+    command = ["slang", "--quiet", "--top", "crs_erasure"] + [str(s) for s in SOURCES]
+    command += [f"-G{key}={value}" for key, value in params.items()]
+    done = subprocess.run(command, capture_output=True, text=True)
+    return done.returncode, done.stdout + done.stderr
+
+
 def run_erasure(name):
     """Build and run the erasure bench for one configuration."""
     cfg = {"PAR": 32, **CONFIGS[name], "CTX_W": CTX_W, "SEED": 4000 + list(CONFIGS).index(name)}
     params = {key: cfg[key] for key in ("GF_M", "GF_POLY", "PAR", "STAGES", "ITER_PER_STAGE",
                                          "CTX_W")}
+
+    # Verilator keeps an elaboration $error as a warning under -Wno-fatal, so the parameter
+    # checks are run in slang first.
+    code, output = elaborate(params)
+    assert code == 0, f"{name}: the unit refuses its parameters\n{output}"
+
     run(
         toplevel="crs_erasure",
         test_module="erasure_tb",
