@@ -894,6 +894,7 @@ async def header_bank_hold(dut):
     bench.hbank_valid = 0b11
     syms = min(63, 2 * width + 3)
     bench.model.hbank_syms = (syms, syms)
+    header_beats = (syms + width - 1) // width
     plain = bench.profile(0x91)
     await bench.start(bench.profile(0x90, hbank=1))
 
@@ -906,23 +907,26 @@ async def header_bank_hold(dut):
         for edge in range(end + 5, end + 12):
             assert not bench.hbank_use[edge] & bit, f"edge {edge}: bank {bank} held, end at {end}"
 
-    # last beat, then the commit adopted at the end
-    edges = await bench.run([beat(0, kind=KIND_HEADER), beat(commit=plain), beat()] + idles(14))
-    assert bench.out_for(edges[2])["eop"]
-    held(1, edges[0], edges[2])
+    # the commit goes out in an idle cycle inside the header, which adopts it at its end
+    opening = [beat(0, kind=KIND_HEADER), idle(commit=plain)]
 
-    # payload strobe inside the header, on bank 1
+    # last beat
+    edges = await bench.run(opening + beats(header_beats - 1) + idles(14))
+    assert bench.out_for(edges[header_beats])["eop"]
+    held(1, edges[0], edges[header_beats])
+
+    # payload strobe in the header's last beat, on bank 1
     await bench.run([beat(0, commit=bench.profile(0x92, hbank=2))] + beats(10) + idles(3))
-    edges = await bench.run([beat(0, kind=KIND_HEADER), beat(commit=plain), beat(0)] +
-                            beats(10) + idles(14))
-    assert bench.out_for(edges[2])["abort"] and bench.out_for(edges[2])["sop"]
-    held(2, edges[0], edges[2])
+    edges = await bench.run(opening + beats(header_beats - 2) + [beat(0)] + beats(10) + idles(14))
+    aborted = bench.out_for(edges[header_beats])
+    assert aborted["abort"] and aborted["sop"]
+    held(2, edges[0], edges[header_beats])
 
-    # ninth idle cycle
+    # ninth idle cycle, the commit's cycle the first
     await bench.run([beat(0, commit=bench.profile(0x93, hbank=1))] + beats(10) + idles(3))
-    edges = await bench.run([beat(0, kind=KIND_HEADER), beat(commit=plain)] + idles(9 + 14))
-    assert bench.out_for(edges[10])["abort"] and not bench.out_for(edges[10])["valid"]
-    held(1, edges[0], edges[10])
+    edges = await bench.run(opening + idles(8 + 14))
+    assert bench.out_for(edges[9])["abort"] and not bench.out_for(edges[9])["valid"]
+    held(1, edges[0], edges[9])
     await bench.drain()
 
 
