@@ -240,6 +240,7 @@ class Bench:
         self.beat_data = {}
         self.outputs = {}
         self.status = {}
+        self.hbank_use = {}
         self.ready_seen = {}
         self.rows_checked = 0
         self.at_falling_edge = False
@@ -286,6 +287,7 @@ class Bench:
         self.outputs[self.edge] = out
         self.status[self.edge] = (read(dut.front_regs_cur_tag_q),
                                   read(dut.front_regs_pend_q))
+        self.hbank_use[self.edge] = read(dut.front_regs_hbank_use_q)
         self.ready_seen[self.edge] = read(dut.s_axis_rx_tready)
         return out
 
@@ -882,6 +884,50 @@ async def random_blocks(dut):
     assert sum(row["eop_kind"] == KIND_HEADER for row in ends) >= 3
     assert any(row["eop"] and row["sop"] and row["eop_prof"] != row["sop_prof"] for row in rows)
     assert sum(row["abort"] for row in rows) >= 3
+
+
+@cocotb.test()
+async def header_bank_hold(dut):
+    """A header that ends or is aborted at edge e holds its bank in the flop through e + 4."""
+    bench = Bench(dut, seed=27)
+    width = bench.width
+    bench.hbank_valid = 0b11
+    syms = min(63, 2 * width + 3)
+    bench.model.hbank_syms = (syms, syms)
+    header_beats = (syms + width - 1) // width
+    plain = bench.profile(0x91)
+    await bench.start(bench.profile(0x90, hbank=1))
+
+    # The register block reads the flop at the edge before a write completes, so a last
+    # refused write at e + 5 (interface specification, H bank registers) needs it set at e + 4.
+    def held(bank, start, end):
+        bit = 1 << (bank - 1)
+        for edge in range(start + 2, end + 5):
+            assert bench.hbank_use[edge] & bit, f"edge {edge}: bank {bank} free, end at {end}"
+        for edge in range(end + 5, end + 12):
+            assert not bench.hbank_use[edge] & bit, f"edge {edge}: bank {bank} held, end at {end}"
+
+    # the commit goes out in an idle cycle inside the header, which adopts it at its end
+    opening = [beat(0, kind=KIND_HEADER), idle(commit=plain)]
+
+    # last beat
+    edges = await bench.run(opening + beats(header_beats - 1) + idles(14))
+    assert bench.out_for(edges[header_beats])["eop"]
+    held(1, edges[0], edges[header_beats])
+
+    # payload strobe in the header's last beat, on bank 1
+    await bench.run([beat(0, commit=bench.profile(0x92, hbank=2))] + beats(10) + idles(3))
+    edges = await bench.run(opening + beats(header_beats - 2) + [beat(0)] + beats(10) + idles(14))
+    aborted = bench.out_for(edges[header_beats])
+    assert aborted["abort"] and aborted["sop"]
+    held(2, edges[0], edges[header_beats])
+
+    # ninth idle cycle, the commit's cycle the first
+    await bench.run([beat(0, commit=bench.profile(0x93, hbank=1))] + beats(10) + idles(3))
+    edges = await bench.run(opening + idles(8 + 14))
+    assert bench.out_for(edges[9])["abort"] and not bench.out_for(edges[9])["valid"]
+    held(1, edges[0], edges[9])
+    await bench.drain()
 
 
 BUILDS = {
