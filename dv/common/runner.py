@@ -124,6 +124,7 @@ def build(toplevel, sources, build_name, parameters=None, build_args=None, publi
     args = [
         "--assert",
         "-Wno-fatal",
+        "-Werror-USERERROR",
         "-Wno-lint",
         "-Wno-style",
         "--x-assign", "unique",

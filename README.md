@@ -121,7 +121,9 @@ uninstrumented to shorten its build and runs. Exclusions from the line and branc
 with a reason in `dv/coverage_report/exclusions.tsv`, and units allowed without
 figures in `dv/coverage_report/misses.tsv`.
 
-Every bench starts from Verilator's random initial state with seed 1, and
+Every bench is built with Verilator's `$error` at elaboration as an error, so
+a bench cannot run a configuration that its unit refuses. Every bench starts
+from Verilator's random initial state with seed 1, and
 `CRS_SIM_SEED` sets another seed for that state without changing the stimulus
 (for example `CRS_SIM_SEED=12 make test`).
 
