@@ -48,3 +48,4 @@ rtl/top/crs_rsfec_top.sv
 rtl/rx/crs_erasure_pow.sv
 rtl/rx/crs_erasure.sv
 rtl/rx/crs_key_equation.sv
+rtl/rx/crs_rx_runs.sv
