@@ -33,6 +33,8 @@ SECONDS = {
     "test_erasure_unit.py::test_erasure_unit[large]": 30,
     "test_erasure_unit.py::test_erasure_unit[small]": 30,
     "test_erasure_unit.py::test_erasure_unit[reduced]": 25,
+    "test_rx_runs.py::test_rx_runs[large]": 75,
+    "test_rx_runs.py::test_rx_runs[small]": 45,
     "test_bm_other_poly.py::test_bm_other_poly": 35,
     "test_bm_small.py::test_bm_small": 35,
     "test_bm_one_stage.py::test_bm_one_stage": 35,
