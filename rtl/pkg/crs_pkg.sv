@@ -313,8 +313,8 @@ package crs_pkg;
   // key-equation stage of errors-and-erasures decoding, stages at the default folding
   localparam int unsigned KEY_EQ_LATENCY = CW_MIN_CYCLES + 1;
 
-  // marked symbols of a payload codeword as the front end counts them, before the use rule;
-  // rho, run lengths and the run count saturate at one above what any profile can use
+  // Marked symbols of a payload codeword before the use rule. Rho, the run lengths and the run
+  // count saturate one above what any profile can use.
   localparam int unsigned ERS_RHO_SAT = PAR_MAX + 1;
   localparam int unsigned ERS_RUN_CNT_W = $clog2(ERS_RUNS + 2);
 

@@ -35,11 +35,27 @@ COUNT = [("entry", 8), ("run_cnt", 3), ("ers", ERS)]
 COUNT_W = 8 + 3 + 6 + ERS_RUNS * 16
 
 
+# corner cases among the checked codewords
+CORNERS = {"five runs": 0, "more than five runs": 0, "rho 2t": 0, "rho above 2t": 0, "run at 0": 0,
+           "run to n-1": 0}
+
+
+def count_corners(marks, spans):
+    rho = sum(marks)
+    CORNERS["five runs"] += len(spans) == ERS_RUNS + 1
+    CORNERS["more than five runs"] += len(spans) > ERS_RUNS + 1
+    CORNERS["rho 2t"] += rho == 2 * T_MAX
+    CORNERS["rho above 2t"] += rho > 2 * T_MAX
+    CORNERS["run at 0"] += bool(marks[0])
+    CORNERS["run to n-1"] += bool(marks[-1])
+
+
 def expected_sets(line_marks, depth, entry):
     """Results of a block from the model, codeword 0 first."""
     sets = []
     for slot, marks in enumerate(codeword_marks(line_marks, depth)):
         spans = runs(marks)
+        count_corners(marks, spans)
         sets.append({
             "entry": (entry + slot) % QIDX,
             "run_cnt": min(len(spans), ERS_RUNS + 1),
@@ -276,6 +292,8 @@ async def run_stream(dut, stream, cycles):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
 
+    for name in CORNERS:
+        CORNERS[name] = 0
     plan = stream.build(cycles)
     expected = {}
     failures = []
@@ -315,6 +333,7 @@ async def run_stream(dut, stream, cycles):
         dut._log.error(line)
     assert not failures, f"{len(failures)} failing results"
     assert not expected, f"{len(expected)} results missing"
+    dut._log.info(f"codewords by corner case {CORNERS}")
     dut._log.info(f"{checked} blocks checked (by depth {dict(sorted(depths.items()))}), {lost} lost to resets, "
                   f"block plans {dict(sorted(stream.modes.items()))}")
     return checked
@@ -326,6 +345,7 @@ async def back_to_back(dut):
     rng = random.Random(SEED)
     checked = await run_stream(dut, Stream(rng), 4000)
     assert checked > 60
+    assert all(CORNERS.values()), f"corner case missing: {CORNERS}"
 
 
 @cocotb.test()
@@ -334,6 +354,7 @@ async def gaps_and_aborts(dut):
     rng = random.Random(SEED + 1)
     checked = await run_stream(dut, Stream(rng, idle=0.05, aborts=True, headers=True), 5000)
     assert checked > 40
+    assert all(CORNERS.values()), f"corner case missing: {CORNERS}"
 
 
 @cocotb.test()
