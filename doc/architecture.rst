@@ -298,8 +298,9 @@ Erasure units
 -------------
 
 Errors-and-erasures decoding (interface specification, section
-Errors-and-erasures decoding) adds two units to the hard path. Both are
-written and tested on their own benches, and neither is instantiated yet.
+Errors-and-erasures decoding) adds two units to the hard path and one beside
+the syndrome queue. All three are written and tested on their own benches,
+and none is instantiated yet.
 ``crs_erasure`` will sit between the syndrome queue and ``crs_bm``. It takes a
 codeword's syndromes with ρ and up to four runs of erased offsets, and gives
 the erasure locator Γ(x) and the Forney syndromes T(x) = Γ(x)·S(x) mod x^2t. A
@@ -313,6 +314,63 @@ evaluator Ω(x) = Λ(x)·T(x) mod x^2t from the full T, because a solver loaded
 with T_ρ to T_2t−1 alone cannot give the low-order terms that the erasure
 values need. Its 408 products at t = 16 are folded over 11 cycles on 38
 multipliers, with a fixed latency of 12 cycles.
+
+``crs_rx_runs`` gives ``crs_erasure`` the runs that it takes with each
+codeword's syndromes, and will sit in ``crs_rx_front`` beside the syndrome
+queue. It is written and tested on its own bench and is not instantiated yet.
+Every accepted beat brings one mark bit per symbol with the beat's framing
+marks. The lanes are placed as in ``crs_syndrome``, so that the symbols of one
+codeword fill a segment of W/I positions in the codeword's own order, once
+under the depth of the block that closes in the beat and once under that of
+the block that opens. A span of positions is summarized by its marked count,
+its run count and its first ``ERS_RUNS`` runs. Two adjacent summaries are
+joined by adding their counts, and when the first ends on a marked symbol and
+the second starts on one, its last run is extended by the second's first run.
+Sixteen leaves of W/16 positions are joined pairwise in three stages, to
+quarters, to halves when I is 1 or 2, and to the whole beat when I is 1. The
+next stage selects each codeword's segment and turns its run starts into
+offsets in the codeword, and the last joins it to the codeword's tally, which
+an idle cycle leaves as it is. A block start replaces the tallies of the block
+before it, so both blocks of a split beat are counted.
+
+ρ, every run length and the run count saturate one above what any codeword can
+use (33 marked symbols and five runs), so that the use rule can be applied
+later against the profile's ``ers_max``. When a block ends, the results of its
+I codewords leave together in codeword order, each with its queue entry, which
+is the entry of the matching syndrome set. Blocks that are aborted, headers and
+rejected strobes give no result.
+
+.. list-table:: ``crs_rx_runs`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``in_marks``
+     - in
+     - ``crs_marks_t``
+     - framing marks of the beat from ``crs_rx_front``
+   * - ``in_ers``
+     - in
+     - W bits
+     - mark bit of each symbol of the beat, lane 0 in bit 0
+   * - ``out_valid_q``
+     - out
+     - 1
+     - a block's results, 7 cycles after the beat that ends it
+   * - ``out_ilv_q``
+     - out
+     - ``ILV_W``
+     - interleave depth of the block
+   * - ``out_cw_q``
+     - out
+     - ``crs_ers_count_t`` × 4
+     - codeword c in element c, entry, run count, ρ and runs, zero at c ≥ I
+
+The results leave one cycle after the syndrome set of codeword 0 leaves
+``crs_syndrome`` at its shortest, so the path that pairs them will delay the
+syndromes by at least one cycle.
 
 Memories
 --------

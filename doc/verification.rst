@@ -615,7 +615,7 @@ Errors and erasures
 -------------------
 
 The feature is not yet built into the block, so it is checked in the model
-and in the benches of its first two units. ``dv/model/test_erasure.py`` checks
+and in the benches of its first three units. ``dv/model/test_erasure.py`` checks
 every hard result of the model's errors-and-erasures decoder against a
 decoder written independently in the test (field tables from galois, a
 textbook solver on the Forney syndromes and a direct solve of the errata
@@ -635,6 +635,20 @@ and resets in mid-traffic. The bench of ``crs_key_equation``
 (``dv/units/key_equation``) checks Ω = Λ·T mod x^2t against galois products
 of random polynomials and of the model's decodes with erasures, and checks
 that the errata values from the unit's output give back the sent codeword.
+
+The bench of ``crs_rx_runs`` (``dv/units/rx_runs``) drives beats with framing
+marks as ``crs_rx_front`` gives them and compares the results of every block
+with the runs that the model finds in each codeword's marks
+(``codeword_marks`` and ``runs``), saturated as the unit gives them, at a
+fixed latency. Blocks of depth 1, 2 and 4 start at any index. They follow each
+other back to back with split beats, or with idle cycles, aborts by a strobe,
+by a rejected strobe or by a ninth idle cycle, and headers between them, with
+resets in mid-traffic, on both fields. The mark bits come from bursts of the
+model's burst tracker, which run across beats, idle cycles and blocks, and
+from marks placed in a block: one run of exactly 32 symbols in every codeword
+(also at its first and last symbols), 33 to 35, four to six runs, runs at the
+first and last symbols, dense random marks and line bursts of up to I·2t
+symbols.
 
 Soft overload
 -------------

@@ -297,11 +297,12 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   built. The interface specification describes it (section Errors-and-erasures
   decoding, with every field, bit and register that it adds marked †), and the
   transaction-level model implements it, checked by its own tests against an
-  independent decoder and reedsolo (`dv/model/test_erasure.py`). Two of its
+  independent decoder and reedsolo (`dv/model/test_erasure.py`). Three of its
   units are written and pass their own benches but are not instantiated in
   `crs_rsfec_top`: `crs_erasure` (erasure locator and Forney syndromes, one
-  codeword every 11 cycles, 36 cycles) and `crs_key_equation` (the evaluator
-  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles). The block therefore ignores
+  codeword every 11 cycles, 36 cycles), `crs_key_equation` (the evaluator
+  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles) and `crs_rx_runs` (the marked
+  symbols and erasure runs of every codeword of a block, 7 cycles). The block therefore ignores
   burst marks and `ers_max`, its ports have the widths of the earlier
   release, and no top-level test, synthesis or layout covers the feature.
 - The synthesis results (`make synth`) were not run again after the changes
