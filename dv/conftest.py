@@ -36,6 +36,8 @@ SECONDS = {
     "test_rx_marks.py::test_rx_marks[large]": 15,
     "test_rx_marks.py::test_rx_marks[small]": 14,
     "test_rx_marks.py::test_rx_marks[reduced]": 14,
+    "test_rx_runs.py::test_rx_runs[large]": 75,
+    "test_rx_runs.py::test_rx_runs[small]": 45,
     "test_bm_other_poly.py::test_bm_other_poly": 35,
     "test_bm_small.py::test_bm_small": 35,
     "test_bm_one_stage.py::test_bm_one_stage": 35,

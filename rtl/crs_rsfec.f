@@ -49,3 +49,4 @@ rtl/rx/crs_erasure_pow.sv
 rtl/rx/crs_erasure.sv
 rtl/rx/crs_key_equation.sv
 rtl/rx/crs_rx_marks.sv
+rtl/rx/crs_rx_runs.sv

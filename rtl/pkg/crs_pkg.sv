@@ -323,5 +323,15 @@ package crs_pkg;
 
   localparam int unsigned BURST_MARKS_W = $bits(crs_burst_marks_t);
   localparam int unsigned BURST_MARKS_LATENCY = 1;
+  // Marked symbols of a payload codeword before the use rule. Rho, the run lengths and the run
+  // count saturate one above what any profile can use.
+  localparam int unsigned ERS_RHO_SAT = PAR_MAX + 1;
+  localparam int unsigned ERS_RUN_CNT_W = $clog2(ERS_RUNS + 2);
+
+  typedef struct packed {
+    logic [QIDX_W-1:0]        entry;
+    logic [ERS_RUN_CNT_W-1:0] run_cnt;
+    crs_ers_t                 ers;
+  } crs_ers_count_t;
 
 endpackage
