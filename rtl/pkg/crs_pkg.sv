@@ -323,6 +323,7 @@ package crs_pkg;
 
   localparam int unsigned BURST_MARKS_W = $bits(crs_burst_marks_t);
   localparam int unsigned BURST_MARKS_LATENCY = 1;
+
   // Marked symbols of a payload codeword before the use rule. Rho, the run lengths and the run
   // count saturate one above what any profile can use.
   localparam int unsigned ERS_RHO_SAT = PAR_MAX + 1;
