@@ -10,7 +10,9 @@ profiles are switched under traffic through APB4.
 Version 1.0 has every feature of the first release and no known data
 corruption or hang. Symbol interleaving across two or four codewords, the
 first item of the later work, has been added since, in both directions, and
-passes its top-level tests. Sign-off is not complete: layout (`make pnr`) has
+passes its top-level tests. Errors-and-erasures decoding, the second item,
+is specified and modelled, and four of its units pass their own benches, but
+the block does not use them yet (see Known issues). Sign-off is not complete: layout (`make pnr`) has
 passed for only some units under the current port constraints (see Known
 issues). The gate-level checks run on a reduced build of the top, whose size
 limits are top-level parameters: its netlist leaves reset with every control
