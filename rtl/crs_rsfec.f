@@ -48,3 +48,5 @@ rtl/top/crs_rsfec_top.sv
 rtl/rx/crs_erasure_pow.sv
 rtl/rx/crs_erasure.sv
 rtl/rx/crs_key_equation.sv
+rtl/rx/crs_chien_errata_horner.sv
+rtl/rx/crs_chien_errata.sv

@@ -14,3 +14,4 @@ rtl/chk/crs_lrs_select_chk.sv
 rtl/chk/crs_chase_chk.sv
 rtl/chk/crs_erasure_chk.sv
 rtl/chk/crs_key_equation_chk.sv
+rtl/chk/crs_chien_errata_chk.sv

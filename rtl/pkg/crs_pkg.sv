@@ -313,4 +313,12 @@ package crs_pkg;
   // key-equation stage of errors-and-erasures decoding, stages at the default folding
   localparam int unsigned KEY_EQ_LATENCY = CW_MIN_CYCLES + 1;
 
+  // failure rules that the errata-value unit decides for a codeword
+  typedef struct packed {
+    logic excess;
+    logic root_erased;
+    logic root_zero;
+    logic slope_zero;
+  } crs_errata_fail_t;
+
 endpackage
