@@ -298,8 +298,8 @@ Erasure units
 -------------
 
 Errors-and-erasures decoding (interface specification, section
-Errors-and-erasures decoding) adds two units to the hard path. Both are
-written and tested on their own benches, and neither is instantiated yet.
+Errors-and-erasures decoding) adds three units to the hard path. All three are
+written and tested on their own benches, and none is instantiated yet.
 ``crs_erasure`` will sit between the syndrome queue and ``crs_bm``. It takes a
 codeword's syndromes with ρ and up to four runs of erased offsets, and gives
 the erasure locator Γ(x) and the Forney syndromes T(x) = Γ(x)·S(x) mod x^2t. A
@@ -313,6 +313,71 @@ evaluator Ω(x) = Λ(x)·T(x) mod x^2t from the full T, because a solver loaded
 with T_ρ to T_2t−1 alone cannot give the low-order terms that the erasure
 values need. Its 408 products at t = 16 are folded over 11 cycles on 38
 multipliers, with a fixed latency of 12 cycles.
+
+``crs_chien_errata`` will sit in ``crs_chien_forney`` after the root search and
+give the value at every errata position of a codeword, its error roots and its
+erasures. A codeword's Ω, Λ, Γ, runs, n and t are loaded once, and its error
+roots follow as the root search finds them, up to two a cycle, in codeword
+order and closed by an end strobe. The unit issues the erasures of the oldest
+codeword from its runs first and its roots after them, up to three positions a
+cycle and at most 2t a codeword, so the 32 positions of a codeword at t = 16
+take 11 cycles. Each position goes down one of three identical pipelines. The
+exponentiator of ``crs_erasure`` gives X^−1 = α^(j+1−n) from the offset j, six
+Horner chains over y = X^−2 evaluate the even and odd halves of Ω, Γ and Λ with
+one multiply and add a stage (16 stages at t = 16), a combining stage forms
+Ω(X^−1) and the two factors of Ψ', ``crs_gf_inv`` inverts Ψ', and a last
+product gives the value. With FCR other than 1 a square-and-multiply chain
+beside the Horner stages gives the factor X^(1−FCR). Each Horner stage keeps
+the coefficients of the codeword whose positions it holds and takes them from
+the stage before when a codeword's first position arrives, so the pipeline
+carries no codeword tags and a codeword may be issued over any number of
+cycles while its roots arrive.
+
+.. list-table:: ``crs_chien_errata`` at t = 16 and GF(2^10)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - positions a cycle, roots taken a cycle (``POINTS``, ``ROOTS``)
+     - 3, 2
+   * - issue register to results (``Latency``)
+     - 34 cycles (31 on GF(2^8))
+   * - last input of a codeword to its result, unit idle
+     - 36 cycles (``make test``, ``test_chien_errata.py``)
+   * - multipliers
+     - 88 a pipeline (76 in the Horner chains, 8 in the inverter), 264 in all
+   * - coefficients kept by the Horner stages
+     - 753 symbols
+   * - codewords between input and the first Horner stage (``SLOTS``)
+     - 4
+   * - roots waiting for their codeword (``ROOT_DEPTH``)
+     - 32
+
+Results leave in codeword order, up to three positions a cycle with their
+offset, an erasure bit and the value, and a codeword's flags leave with its
+last positions. A position whose Ψ' is zero is given the value zero. A zero
+value at an erasure is normal and raises no flag.
+
+.. list-table:: Failure flags of ``crs_chien_errata``
+   :header-rows: 1
+
+   * - Flag
+     - Set when
+   * - ``slope_zero``
+     - Ψ' is zero at an error root or at an erasure
+   * - ``root_zero``
+     - the value at an error root is zero
+   * - ``root_erased``
+     - an error root lies on an erased symbol
+   * - ``excess``
+     - the codeword has more than 2t errata positions, the roots past 2t being
+       dropped
+
+The other rules of the specification (L against the degree of Λ, the degree
+bound and the root count) stay with the root search, which counts the roots.
+With interleaving the root search finds the roots of a block's codewords mixed
+in row order, so they will have to be regrouped by codeword ahead of this
+unit.
 
 Memories
 --------

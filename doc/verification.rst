@@ -615,7 +615,7 @@ Errors and erasures
 -------------------
 
 The feature is not yet built into the block, so it is checked in the model
-and in the benches of its first two units. ``dv/model/test_erasure.py`` checks
+and in the benches of its first three units. ``dv/model/test_erasure.py`` checks
 every hard result of the model's errors-and-erasures decoder against a
 decoder written independently in the test (field tables from galois, a
 textbook solver on the Forney syndromes and a direct solve of the errata
@@ -635,6 +635,21 @@ and resets in mid-traffic. The bench of ``crs_key_equation``
 (``dv/units/key_equation``) checks Ω = Λ·T mod x^2t against galois products
 of random polynomials and of the model's decodes with erasures, and checks
 that the errata values from the unit's output give back the sent codeword.
+
+The bench of ``crs_chien_errata`` (``dv/units/chien_errata``) gives the unit Λ,
+Ω and the error roots of the model's decodes with erasures at t from 1 to 16:
+2ν + ρ = 2t at several splits, one error past the bound, marked symbols
+received correctly, erasures on the first, the last and the parity symbols,
+words without errors, and erasures dropped. The expected value at every
+position is computed from the model's field arithmetic, and it must equal the
+model's own value wherever the model decodes. Λ and Ω built to break each rule
+that the unit decides are added: a root on an erased symbol, a double root, a
+zero value at a root and more roots than 2t − ρ leaves room for. Codewords
+come every 11 cycles with their roots soon after, with gaps between codewords
+and between roots, with resets in mid-traffic, and at full load (32, 31, 26
+and 16 positions at t = 16), where the time from a codeword's last input to
+its result must not grow. It runs on GF(2^10), on GF(2^8), and on GF(2^8) with
+FCR = 0, t up to 8, two positions and one root a cycle.
 
 Soft overload
 -------------

@@ -118,7 +118,8 @@ module crs_chien_errata_chk
 
   a_n_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    in_cw_valid |-> int'(in_cw_ers.n) <= Order && int'(in_cw_ers.n) > 2 * int'(in_cw_ers.t));
+    in_cw_valid |-> (Order >= (1 << N_W) - 1 || int'(in_cw_ers.n) <= Order)
+        && int'(in_cw_ers.n) > 2 * int'(in_cw_ers.t));
 
   a_rho_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -157,9 +158,13 @@ module crs_chien_errata_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_root_end |-> (count_wr_q - count_rd_q) != (SlotW + 1)'(SLOTS));
 
+  logic [RootW:0] root_level;
+
+  assign root_level = root_wr_q - root_rd_q;
+
   a_root_room :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    int'(root_wr_q - root_rd_q) + int'($countones(
+    int'(root_level) + int'($countones(
       in_root_valid
   )) <= int'(ROOT_DEPTH));
 

@@ -21,7 +21,10 @@ module crs_chien_errata
     input logic                              in_cw_valid,
     input logic        [  PAR-1:0][GF_M-1:0] in_cw_omega,
     input logic        [    PAR:0][GF_M-1:0] in_cw_gamma,
+    // Lambda has the solver's T_MAX + 1 terms, of which PAR / 2 + 1 are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic        [  T_MAX:0][GF_M-1:0] in_cw_lambda,
+    /* verilator lint_on UNUSEDSIGNAL */
     input crs_ers_in_t                       in_cw_ers,
     input logic        [CTX_W-1:0]           in_cw_ctx,
 
@@ -53,7 +56,7 @@ module crs_chien_errata
   localparam int unsigned PushW = $clog2(ROOTS + 1);
 
   // stages counted from the issue register
-  localparam int unsigned PowOut = 1 + PowLatency;
+  localparam int unsigned PowOut = 2 + PowLatency;
   localparam int unsigned HornerLast = PowOut + 1 + Steps;
   localparam int unsigned Combine = HornerLast + 1;
   localparam int unsigned Slope = Combine + 1;
@@ -219,7 +222,10 @@ module crs_chien_errata
   end
 
   // issue, erasures first, then the roots that have arrived, up to 2t points a codeword
+  // the issue reads the counts of the head, the next stage the rest of its entry
+  // verilator lint_off UNUSEDSIGNAL
   cw_t               head;
+  // verilator lint_on UNUSEDSIGNAL
   logic              head_valid;
   logic              count_known;
   logic [CountW-1:0] ers_done_q;
@@ -298,51 +304,17 @@ module crs_chien_errata
     end
   end
 
-  // issue register, each point an erasure number or a root with its distance to every run
-  logic                                       live_s0;
-  logic                                       first_s0;
-  logic                                       last_s0;
-  logic                                       excess_s0;
-  logic  [   CTX_W-1:0]                       ctx_s0;
-  logic  [  POINTS-1:0]                       valid_s0;
-  logic  [  POINTS-1:0]                       erased_s0;
-  logic  [  POINTS-1:0][ERS_CNT_W-1:0]        index_s0;
-  logic  [  POINTS-1:0][      N_W-1:0]        dstart_s0;
-  syms_t                                      dexp_s0;
-  logic  [  POINTS-1:0][      N_W-1:0]        root_s0;
-  logic  [  POINTS-1:0][ ERS_RUNS-1:0][N_W:0] distance_s0;
-  logic  [ERS_RUNS-1:0][ERS_CNT_W-1:0]        len_s0;
-  sym_t                                       ncomp_s0;
-
-  logic  [  POINTS-1:0]                       point_valid;
-  logic  [  POINTS-1:0]                       point_erased;
-  logic  [  POINTS-1:0][ERS_CNT_W-1:0]        point_index;
-  logic  [  POINTS-1:0][      N_W-1:0]        point_dstart;
-  syms_t                                      point_dexp;
-  logic  [  POINTS-1:0][      N_W-1:0]        point_root;
-  logic  [  POINTS-1:0][ ERS_RUNS-1:0][N_W:0] point_distance;
-
-  always_comb begin
-    logic [PointW-1:0] root_index;
-    for (int unsigned point = 0; point < POINTS; point++) begin
-      point_erased[point] = PointW'(point) < ers_now;
-      point_valid[point]  = PointW'(point) < ers_now + roots_eval;
-      point_index[point]  = ers_done_q + ERS_CNT_W'(point);
-      point_dstart[point] = head.dstart[0];
-      point_dexp[point]   = head.dexp[0];
-      for (int unsigned run = 1; run < ERS_RUNS; run++) begin
-        if (BoundW'(point_index[point]) >= head.bound[run]) begin
-          point_dstart[point] = head.dstart[run];
-          point_dexp[point]   = head.dexp[run];
-        end
-      end
-      root_index = PointW'(point) - ers_now;
-      point_root[point] = root_q[root_rd_q[RootW-1:0]+RootW'(root_index)];
-      for (int unsigned run = 0; run < ERS_RUNS; run++) begin
-        point_distance[point][run] = {1'b0, point_root[point]} - {1'b0, head.start[run]};
-      end
-    end
-  end
+  // issue register, the counts of the cycle and where its points are read from
+  logic              live_s0;
+  logic              first_s0;
+  logic              last_s0;
+  logic              excess_s0;
+  logic [ SlotW-1:0] head_s0;
+  logic [ RootW-1:0] root_rd_s0;
+  logic [CountW-1:0] ers_base_s0;
+  logic [PointW-1:0] ers_now_s0;
+  logic [POINTS-1:0] valid_s0;
+  logic [POINTS-1:0] erased_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,73 +329,140 @@ module crs_chien_errata
       first_s0    <= !started_q;
       last_s0     <= finish;
       excess_s0   <= roots_eval != roots_now;
-      ctx_s0      <= head.ctx;
-      valid_s0    <= point_valid;
-      erased_s0   <= point_erased;
-      index_s0    <= point_index;
-      dstart_s0   <= point_dstart;
-      dexp_s0     <= point_dexp;
-      root_s0     <= point_root;
-      distance_s0 <= point_distance;
-      len_s0      <= head.len;
-      ncomp_s0    <= head.ncomp;
+      head_s0     <= cw_issue_q[SlotW-1:0];
+      root_rd_s0  <= root_rd_q[RootW-1:0];
+      ers_base_s0 <= ers_done_q;
+      ers_now_s0  <= ers_now;
+      for (int unsigned point = 0; point < POINTS; point++) begin
+        erased_s0[point] <= PointW'(point) < ers_now;
+        valid_s0[point]  <= PointW'(point) < ers_now + roots_eval;
+      end
     end
   end
 
-  // offsets, exponents and roots that fall on an erased symbol
-  logic live_q[InvOut+1];
-  side_t side_q[1:InvOut];
-  side_t side_s1;
-  syms_t exp_s1;
-  syms_t exp_next;
+  // Each point becomes an erasure number with its run or a root with its distance to every
+  // run. The queue entry and the roots read here are still held, because an entry or a root
+  // is freed only after the cycle that issued it.
+  // verilator lint_off UNUSEDSIGNAL
+  cw_t                                        issued;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                       live_s1;
+  logic  [  POINTS-1:0][ERS_CNT_W-1:0]        point_index;
+  logic  [  POINTS-1:0][      N_W-1:0]        point_dstart;
+  syms_t                                      point_dexp;
+  logic  [  POINTS-1:0][      N_W-1:0]        point_root;
+  logic  [  POINTS-1:0][ ERS_RUNS-1:0][N_W:0] point_distance;
+  logic                                       first_s1;
+  logic                                       last_s1;
+  logic                                       excess_s1;
+  logic  [   CTX_W-1:0]                       ctx_s1;
+  logic  [  POINTS-1:0]                       valid_s1;
+  logic  [  POINTS-1:0]                       erased_s1;
+  logic  [  POINTS-1:0][ERS_CNT_W-1:0]        index_s1;
+  logic  [  POINTS-1:0][      N_W-1:0]        dstart_s1;
+  syms_t                                      dexp_s1;
+  logic  [  POINTS-1:0][      N_W-1:0]        root_s1;
+  logic  [  POINTS-1:0][ ERS_RUNS-1:0][N_W:0] distance_s1;
+  logic  [ERS_RUNS-1:0][ERS_CNT_W-1:0]        len_s1;
+  sym_t                                       ncomp_s1;
+
+  assign issued = cw_q[head_s0];
 
   always_comb begin
-    side_s1 = '{
-        first: first_s0,
-        last: last_s0,
-        excess: excess_s0,
-        ctx: ctx_s0,
-        valid: valid_s0,
-        erased: erased_s0,
-        on_erasure: '0,
-        offset: '0
-    };
+    logic [PointW-1:0] root_index;
     for (int unsigned point = 0; point < POINTS; point++) begin
-      if (erased_s0[point]) begin
-        side_s1.offset[point] = dstart_s0[point] + N_W'(index_s0[point]);
-        exp_next[point] = dexp_s0[point] + GF_M'(index_s0[point]);
-      end else begin
-        side_s1.offset[point] = root_s0[point];
-        exp_next[point] = GF_M'(root_s0[point]) + ncomp_s0;
-      end
-      for (int unsigned run = 0; run < ERS_RUNS; run++) begin
-        if (distance_s0[point][run] < (N_W + 1)'(len_s0[run])) begin
-          side_s1.on_erasure[point] = !erased_s0[point];
+      point_index[point]  = ers_base_s0 + ERS_CNT_W'(point);
+      point_dstart[point] = issued.dstart[0];
+      point_dexp[point]   = issued.dexp[0];
+      for (int unsigned run = 1; run < ERS_RUNS; run++) begin
+        if (BoundW'(point_index[point]) >= issued.bound[run]) begin
+          point_dstart[point] = issued.dstart[run];
+          point_dexp[point]   = issued.dexp[run];
         end
       end
-    end
-  end
-
-  assign live_q[0] = live_s0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned stage = 1; stage <= InvOut; stage++) begin
-        live_q[stage] <= 1'b0;
-      end
-    end else begin
-      for (int unsigned stage = 1; stage <= InvOut; stage++) begin
-        live_q[stage] <= live_q[stage-1];
+      root_index = PointW'(point) - ers_now_s0;
+      point_root[point] = root_q[root_rd_s0+RootW'(root_index)];
+      for (int unsigned run = 0; run < ERS_RUNS; run++) begin
+        point_distance[point][run] = {1'b0, point_root[point]} - {1'b0, issued.start[run]};
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (live_s0) begin
-      side_q[1] <= side_s1;
-      exp_s1    <= exp_next;
+      first_s1    <= first_s0;
+      last_s1     <= last_s0;
+      excess_s1   <= excess_s0;
+      ctx_s1      <= issued.ctx;
+      valid_s1    <= valid_s0;
+      erased_s1   <= erased_s0;
+      index_s1    <= point_index;
+      dstart_s1   <= point_dstart;
+      dexp_s1     <= point_dexp;
+      root_s1     <= point_root;
+      distance_s1 <= point_distance;
+      len_s1      <= issued.len;
+      ncomp_s1    <= issued.ncomp;
     end
-    for (int unsigned stage = 2; stage <= InvOut; stage++) begin
+  end
+
+  // offsets, exponents and roots that fall on an erased symbol
+  logic live_q[InvOut+1];
+  side_t side_q[2:InvOut];
+  side_t side_s2;
+  syms_t exp_s2;
+  syms_t exp_next;
+
+  always_comb begin
+    side_s2 = '{
+        first: first_s1,
+        last: last_s1,
+        excess: excess_s1,
+        ctx: ctx_s1,
+        valid: valid_s1,
+        erased: erased_s1,
+        on_erasure: '0,
+        offset: '0
+    };
+    for (int unsigned point = 0; point < POINTS; point++) begin
+      if (erased_s1[point]) begin
+        side_s2.offset[point] = dstart_s1[point] + N_W'(index_s1[point]);
+        exp_next[point] = dexp_s1[point] + GF_M'(index_s1[point]);
+      end else begin
+        side_s2.offset[point] = root_s1[point];
+        exp_next[point] = GF_M'(root_s1[point]) + ncomp_s1;
+      end
+      for (int unsigned run = 0; run < ERS_RUNS; run++) begin
+        if (distance_s1[point][run] < (N_W + 1)'(len_s1[run])) begin
+          side_s2.on_erasure[point] = !erased_s1[point];
+        end
+      end
+    end
+  end
+
+  assign live_q[0] = live_s0;
+  assign live_q[1] = live_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s1 <= 1'b0;
+      for (int unsigned stage = 2; stage <= InvOut; stage++) begin
+        live_q[stage] <= 1'b0;
+      end
+    end else begin
+      live_s1 <= live_s0;
+      for (int unsigned stage = 2; stage <= InvOut; stage++) begin
+        live_q[stage] <= live_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (live_s1) begin
+      side_q[2] <= side_s2;
+      exp_s2    <= exp_next;
+    end
+    for (int unsigned stage = 3; stage <= InvOut; stage++) begin
       if (live_q[stage-1]) begin
         side_q[stage] <= side_q[stage-1];
       end
@@ -442,8 +481,8 @@ module crs_chien_errata
   ) u_pow (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (live_q[1]),
-      .in_exp   (exp_s1),
+      .in_valid (live_q[2]),
+      .in_exp   (exp_s2),
       .out_pow_q(pow_x)
   );
 
@@ -486,25 +525,24 @@ module crs_chien_errata
   if (ScaleExp == 0) begin : g_no_scale
     assign stage_scale = '0;
   end else begin : g_scale
-    syms_t [GF_M-2:0] power;
+    syms_t [GF_M-1:0] power;
+    syms_t [ Steps:1] scale;
+
+    assign stage_scale = {scale, {POINTS{sym_t'(1)}}};
 
     always_ff @(posedge clk) begin
       if (live_q[PowOut]) begin
-        for (int unsigned point = 0; point < POINTS; point++) begin
-          stage_scale[0][point] <= ScaleExp[0] ? pow_x[point] : sym_t'(1);
-          power[0][point] <= square(pow_x[point]);
-        end
+        power[0] <= pow_x;
       end
       for (int unsigned stage = 1; stage <= Steps; stage++) begin
         if (live_q[PowOut+stage]) begin
           for (int unsigned point = 0; point < POINTS; point++) begin
-            if (stage < GF_M && ScaleExp[stage]) begin
-              stage_scale[stage][point] <=
-                  multiply(stage_scale[stage-1][point], power[stage-1][point]);
+            if (stage <= GF_M && ScaleExp[stage-1]) begin
+              scale[stage][point] <= multiply(stage_scale[stage-1][point], power[stage-1][point]);
             end else begin
-              stage_scale[stage][point] <= stage_scale[stage-1][point];
+              scale[stage][point] <= stage_scale[stage-1][point];
             end
-            if (stage + 1 < GF_M) begin
+            if (stage < GF_M) begin
               power[stage][point] <= square(power[stage-1][point]);
             end
           end
@@ -515,15 +553,14 @@ module crs_chien_errata
 
   // chains: Omega even and odd, Gamma even and odd, Lambda even and odd
   localparam int unsigned Chains = 6;
-
-  function automatic int unsigned chain_rows(input int unsigned chain);
-    unique case (chain)
-      0, 1, 3: return PAR / 2;
-      2: return PAR / 2 + 1;
-      4: return TCap / 2 + 1;
-      default: return (TCap + 1) / 2;
-    endcase
-  endfunction
+  localparam int unsigned ChainRows[Chains] = '{
+      PAR / 2,
+      PAR / 2,
+      PAR / 2 + 1,
+      PAR / 2,
+      TCap / 2 + 1,
+      (TCap + 1) / 2
+  };
 
   syms_t [Chains-1:0] chain_acc;
   coef_t              load_coef;
@@ -531,7 +568,7 @@ module crs_chien_errata
   assign load_coef = coef_q[cw_load_q[SlotW-1:0]];
 
   for (genvar chain = 0; chain < Chains; chain++) begin : g_chain
-    localparam int unsigned Rows = chain_rows(chain);
+    localparam int unsigned Rows = ChainRows[chain];
 
     logic [Rows-1:0][GF_M-1:0] rows;
 

@@ -339,7 +339,7 @@ class Delivery:
         self.ready = ready
 
 
-async def run_cases(dut, rng, cases, gaps, delays, holes=0.0, resets=()):
+async def run_cases(dut, rng, cases, gaps, delays, holes=0.0, resets=(), latencies=None):
     """Feed the codewords at the given spacing and their roots after the given delays, with rst_n
     low in the given cycle ranges, and check every result in codeword order."""
     await assert_before_clock(dut.rst_n)
@@ -364,7 +364,7 @@ async def run_cases(dut, rng, cases, gaps, delays, holes=0.0, resets=()):
     deliveries = []
     collected = []
     failures = []
-    latencies = []
+    latencies = [] if latencies is None else latencies
     checked = positions = lost = 0
     stats = dict.fromkeys(FLAGS, 0)
     cycle = 0
@@ -495,3 +495,23 @@ async def reset_in_traffic(dut):
     checked = await run_cases(dut, rng, cases, gaps, [rng.randint(1, 6) for _ in cases],
                               resets=resets)
     assert checked > len(cases) // 2
+
+
+@cocotb.test()
+async def full_load(dut):
+    """Codewords at the bound with the most errata positions, every 11 cycles, and no growth of
+    the time from the last input to the result."""
+    rng = random.Random(SEED + 3)
+    random.seed(SEED + 3)
+    t = T_CAP
+    splits = [(2 * t, 0), (2 * t - 2, 1), (2 * t - 12, 6), (0, t)]
+    cases = []
+    for index in range(48):
+        rho, errors = splits[index % len(splits)] if index % 3 else splits[0]
+        cases.append(decode_case(rng, t, rng.randint(PERIOD - 40, PERIOD), rho, errors, "load",
+                                 count=rng.randint(1, ERS_RUNS)))
+    latencies = []
+    checked = await run_cases(dut, rng, cases, [CW_CYCLES] * len(cases),
+                              [rng.randint(1, 4) for _ in cases], latencies=latencies)
+    assert checked == len(cases)
+    assert max(latencies) - min(latencies) <= CW_CYCLES, f"results fall behind: {latencies}"

@@ -297,13 +297,16 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   built. The interface specification describes it (section Errors-and-erasures
   decoding, with every field, bit and register that it adds marked †), and the
   transaction-level model implements it, checked by its own tests against an
-  independent decoder and reedsolo (`dv/model/test_erasure.py`). Two of its
+  independent decoder and reedsolo (`dv/model/test_erasure.py`). Three of its
   units are written and pass their own benches but are not instantiated in
   `crs_rsfec_top`: `crs_erasure` (erasure locator and Forney syndromes, one
-  codeword every 11 cycles, 36 cycles) and `crs_key_equation` (the evaluator
-  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles). The block therefore ignores
-  burst marks and `ers_max`, its ports have the widths of the earlier
-  release, and no top-level test, synthesis or layout covers the feature.
+  codeword every 11 cycles, 36 cycles), `crs_key_equation` (the evaluator
+  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles) and `crs_chien_errata` (the
+  values at the error roots and erasures of a codeword, three positions a
+  cycle, 264 multipliers and 34 cycles from issue to result on GF(2^10)). The
+  block therefore ignores burst marks and `ers_max`, its ports have the widths
+  of the earlier release, and no top-level test, synthesis or layout covers the
+  feature.
 - The synthesis results (`make synth`) were not run again after the changes
   of this release, which leave the shipped builds' behaviour as it was but
   touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
