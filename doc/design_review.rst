@@ -271,8 +271,9 @@ model test that covers it now and the RTL test that is still to be written.
        from the full T, and the Chase winner pass uses it too.
      - ``test_erasure.py::test_bound_splits`` (model against an independent
        decoder and reedsolo, ρ = 2t, 2t − 2 with one error, 2t − 6 with
-       three); the unit bench of ``crs_key_equation``; top-level test not yet
-       written
+       three); the unit benches of ``crs_key_equation`` and
+       ``crs_chien_errata`` (every error and erasure value at 2ν + ρ = 2t
+       against the model's); top-level test not yet written
    * - Marks outside a codeword and all marks under ``ers_max`` = 0 were
        ignored, which also lost the marks that open and close bursts. A burst
        ending in a header's unused tail stayed open and marked the next
@@ -317,7 +318,9 @@ model test that covers it now and the RTL test that is still to be written.
        position is a failure.
      - ``test_erasure.py::test_same_beat_orders``,
        ``test_stream_same_beat_marks``; the assertion of ``crs_erasure_chk``
-       that a codeword's runs are disjoint and inside the codeword
+       and ``crs_chien_errata_chk`` that a codeword's runs are disjoint and
+       inside the codeword; the ``slope_zero`` flag of ``crs_chien_errata``,
+       checked on double roots and roots on erased symbols by its bench
 
 Review of the size limits
 -------------------------
