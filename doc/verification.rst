@@ -644,7 +644,8 @@ words without errors, and erasures dropped. The expected value at every
 position is computed from the model's field arithmetic, and it must equal the
 model's own value wherever the model decodes. Λ and Ω built to break each rule
 that the unit decides are added: a root on an erased symbol, a double root, a
-zero value at a root and more roots than 2t − ρ leaves room for. Codewords
+zero value at a root and more roots than 2t − ρ leaves room for, and roots next
+to each end of a run, which must raise no flag. Codewords
 come every 11 cycles with their roots soon after, with gaps between codewords
 and between roots, with resets in mid-traffic, and at full load (32, 31, 26
 and 16 positions at t = 16), where the time from a codeword's last input to

@@ -340,31 +340,30 @@ module crs_chien_errata
     end
   end
 
-  // Each point becomes an erasure number with its run or a root with its distance to every
-  // run. The queue entry and the roots read here are still held, because an entry or a root
-  // is freed only after the cycle that issued it.
+  // Each point becomes an erasure number with its run or a root. The queue entry and the roots
+  // read here are still held, because an entry or a root is freed only after the cycle that
+  // issued it.
   // verilator lint_off UNUSEDSIGNAL
-  cw_t                                        issued;
+  cw_t                                 issued;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                       live_s1;
-  logic  [  POINTS-1:0][ERS_CNT_W-1:0]        point_index;
-  logic  [  POINTS-1:0][      N_W-1:0]        point_dstart;
-  syms_t                                      point_dexp;
-  logic  [  POINTS-1:0][      N_W-1:0]        point_root;
-  logic  [  POINTS-1:0][ ERS_RUNS-1:0][N_W:0] point_distance;
-  logic                                       first_s1;
-  logic                                       last_s1;
-  logic                                       excess_s1;
-  logic  [   CTX_W-1:0]                       ctx_s1;
-  logic  [  POINTS-1:0]                       valid_s1;
-  logic  [  POINTS-1:0]                       erased_s1;
-  logic  [  POINTS-1:0][ERS_CNT_W-1:0]        index_s1;
-  logic  [  POINTS-1:0][      N_W-1:0]        dstart_s1;
-  syms_t                                      dexp_s1;
-  logic  [  POINTS-1:0][      N_W-1:0]        root_s1;
-  logic  [  POINTS-1:0][ ERS_RUNS-1:0][N_W:0] distance_s1;
-  logic  [ERS_RUNS-1:0][ERS_CNT_W-1:0]        len_s1;
-  sym_t                                       ncomp_s1;
+  logic                                live_s1;
+  logic  [  POINTS-1:0][ERS_CNT_W-1:0] point_index;
+  logic  [  POINTS-1:0][      N_W-1:0] point_dstart;
+  syms_t                               point_dexp;
+  logic  [  POINTS-1:0][      N_W-1:0] point_root;
+  logic                                first_s1;
+  logic                                last_s1;
+  logic                                excess_s1;
+  logic  [   CTX_W-1:0]                ctx_s1;
+  logic  [  POINTS-1:0]                valid_s1;
+  logic  [  POINTS-1:0]                erased_s1;
+  logic  [  POINTS-1:0][ERS_CNT_W-1:0] index_s1;
+  logic  [  POINTS-1:0][      N_W-1:0] dstart_s1;
+  syms_t                               dexp_s1;
+  logic  [  POINTS-1:0][      N_W-1:0] root_s1;
+  logic  [ERS_RUNS-1:0][      N_W-1:0] start_s1;
+  logic  [ERS_RUNS-1:0][ERS_CNT_W-1:0] len_s1;
+  sym_t                                ncomp_s1;
 
   assign issued = cw_q[head_s0];
 
@@ -382,27 +381,24 @@ module crs_chien_errata
       end
       root_index = PointW'(point) - ers_now_s0;
       point_root[point] = root_q[root_rd_s0+RootW'(root_index)];
-      for (int unsigned run = 0; run < ERS_RUNS; run++) begin
-        point_distance[point][run] = {1'b0, point_root[point]} - {1'b0, issued.start[run]};
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (live_s0) begin
-      first_s1    <= first_s0;
-      last_s1     <= last_s0;
-      excess_s1   <= excess_s0;
-      ctx_s1      <= issued.ctx;
-      valid_s1    <= valid_s0;
-      erased_s1   <= erased_s0;
-      index_s1    <= point_index;
-      dstart_s1   <= point_dstart;
-      dexp_s1     <= point_dexp;
-      root_s1     <= point_root;
-      distance_s1 <= point_distance;
-      len_s1      <= issued.len;
-      ncomp_s1    <= issued.ncomp;
+      first_s1  <= first_s0;
+      last_s1   <= last_s0;
+      excess_s1 <= excess_s0;
+      ctx_s1    <= issued.ctx;
+      valid_s1  <= valid_s0;
+      erased_s1 <= erased_s0;
+      index_s1  <= point_index;
+      dstart_s1 <= point_dstart;
+      dexp_s1   <= point_dexp;
+      root_s1   <= point_root;
+      start_s1  <= issued.start;
+      len_s1    <= issued.len;
+      ncomp_s1  <= issued.ncomp;
     end
   end
 
@@ -433,7 +429,9 @@ module crs_chien_errata
         exp_next[point] = GF_M'(root_s1[point]) + ncomp_s1;
       end
       for (int unsigned run = 0; run < ERS_RUNS; run++) begin
-        if (distance_s1[point][run] < (N_W + 1)'(len_s1[run])) begin
+        logic [N_W:0] distance;
+        distance = {1'b0, root_s1[point]} - {1'b0, start_s1[run]};
+        if (distance < (N_W + 1)'(len_s1[run])) begin
           side_s2.on_erasure[point] = !erased_s1[point];
         end
       end

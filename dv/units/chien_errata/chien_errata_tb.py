@@ -226,6 +226,12 @@ def synthetic_case(rng, t, n, rho, kind):
     if kind == "root_erased":
         picks[0] = rng.choice(erasures)
         lam = product_of(picks, n)
+    elif kind == "beside":
+        # roots next to each end of a run, which are not erased
+        start, length = runs[0]
+        beside = [j for j in (start - 1, start + length) if 0 <= j < n and j not in erasures]
+        picks = (beside + [j for j in picks if j not in beside])[:len(picks)]
+        lam = product_of(picks, n)
     elif kind == "double":
         picks = picks[:max(1, min(len(picks), T_CAP - 1))]
         lam = product_of(picks, n, extra=[picks[0]])
@@ -278,10 +284,10 @@ def build_cases(rng):
         cases.append(decode_case(rng, t, pick_n(rng, t), rng.randint(1, 2 * t),
                                  rng.randint(0, t), "dropped", used=False))
         # one case for each rule
-        for kind in ("root_erased", "double", "root_zero", "excess"):
+        for kind in ("root_erased", "beside", "double", "root_zero", "excess"):
             if kind == "double" and t < 2:
                 continue
-            if kind == "root_erased":
+            if kind in ("root_erased", "beside"):
                 rho = rng.randint(1, max(1, 2 * t - 1))
             elif kind == "excess":
                 rho = rng.randint(max(0, 2 * t - T_CAP + 1), 2 * t)
