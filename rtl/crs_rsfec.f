@@ -50,3 +50,5 @@ rtl/rx/crs_erasure.sv
 rtl/rx/crs_key_equation.sv
 rtl/rx/crs_rx_marks.sv
 rtl/rx/crs_rx_runs.sv
+rtl/rx/crs_chien_errata_horner.sv
+rtl/rx/crs_chien_errata.sv

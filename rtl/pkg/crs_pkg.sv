@@ -335,4 +335,12 @@ package crs_pkg;
     crs_ers_t                 ers;
   } crs_ers_count_t;
 
+  // failure rules that the errata-value unit decides for a codeword
+  typedef struct packed {
+    logic excess;
+    logic root_erased;
+    logic root_zero;
+    logic slope_zero;
+  } crs_errata_fail_t;
+
 endpackage

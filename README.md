@@ -11,7 +11,7 @@ Version 1.0 has every feature of the first release and no known data
 corruption or hang. Symbol interleaving across two or four codewords, the
 first item of the later work, has been added since, in both directions, and
 passes its top-level tests. Errors-and-erasures decoding, the second item,
-is specified and modelled, and four of its units pass their own benches, but
+is specified and modelled, and five of its units pass their own benches, but
 the block does not use them yet (see Known issues). Sign-off is not complete: layout (`make pnr`) has
 passed for only some units under the current port constraints (see Known
 issues). The gate-level checks run on a reduced build of the top, whose size
@@ -301,15 +301,18 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   built. The interface specification describes it (section Errors-and-erasures
   decoding, with every field, bit and register that it adds marked †), and the
   transaction-level model implements it, checked by its own tests against an
-  independent decoder and reedsolo (`dv/model/test_erasure.py`). Four of its
+  independent decoder and reedsolo (`dv/model/test_erasure.py`). Five of its
   units are written and pass their own benches but are not instantiated in
   `crs_rsfec_top`: `crs_rx_marks` (burst state and per-symbol mark bits),
   `crs_rx_runs` (the marked symbols and erasure runs of every codeword of a
   block, 7 cycles), `crs_erasure` (erasure locator and Forney syndromes, one
-  codeword every 11 cycles, 36 cycles) and `crs_key_equation` (the evaluator
-  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles). The block therefore ignores
-  burst marks and `ers_max`, its ports have the widths of the earlier
-  release, and no top-level test, synthesis or layout covers the feature.
+  codeword every 11 cycles, 36 cycles), `crs_key_equation` (the evaluator
+  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles) and `crs_chien_errata` (the
+  values at the error roots and erasures of a codeword, three positions a
+  cycle, 264 multipliers and 34 cycles from issue to result on GF(2^10)). The
+  block therefore ignores burst marks and `ers_max`, its ports have the widths
+  of the earlier release, and no top-level test, synthesis or layout covers the
+  feature.
 - The synthesis results (`make synth`) were not run again after the changes
   of this release, which leave the shipped builds' behaviour as it was but
   touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
