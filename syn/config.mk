@@ -57,6 +57,12 @@ PARAMS_crs_chase_lanes = GF_M 10 BEAT_SYMS 48 ETA_MAX 5 GF_POLY 1033
 PARAMS_crs_chase_lane = GF_M 10 BEAT_SYMS 48 ETA_MAX 5 GF_POLY 1033 SCORE_W 8
 PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48
 PARAMS_crs_hdr_ctx =
+# erasure units, not yet instantiated in the block
+PARAMS_crs_rx_marks = BEAT_SYMS 48
+PARAMS_crs_rx_runs = BEAT_SYMS 48
+PARAMS_crs_erasure = GF_M 10 GF_POLY 1033 PAR 32 STAGES 3 ITER_PER_STAGE 11 CTX_W 61
+PARAMS_crs_key_equation = GF_M 10 GF_POLY 1033 PAR 32 FOLD_CYCLES 11 CTX_W 61
+PARAMS_crs_chien_errata = GF_M 10 GF_POLY 1033 FCR 1 PAR 32 POINTS 3 ROOTS 2 CTX_W 61
 
 # layout, per top
 # A unit too large to lay out in one piece near 30,000 cells keeps its field,
