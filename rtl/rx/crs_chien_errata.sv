@@ -404,7 +404,7 @@ module crs_chien_errata
 
   // offsets, exponents and roots that fall on an erased symbol
   logic live_q[InvOut+1];
-  side_t side_q[2:InvOut];
+  side_t [InvOut:2] side_q;
   side_t side_s2;
   syms_t exp_s2;
   syms_t exp_next;
