@@ -508,6 +508,126 @@ increment through that add to ``apb_prdata`` (``make -C syn unit-crs_regs``).
 The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
 Fano contexts reads two columns of H in every cycle.
 
+Erasure units
+~~~~~~~~~~~~~
+
+The five units of errors-and-erasures decoding (architecture document,
+section Erasure units) are not instantiated in ``crs_rsfec_top`` yet, so each
+is synthesized alone as its own top, with the flow and constraints of the block
+units. Their overrides are the ``PARAMS_<unit>`` entries of ``syn/config.mk``,
+at the large build's field and beat, with 32 parity symbols and the 61-bit
+context of ``crs_hard_ctx_t`` as their testbenches set them. The figures below
+are from ``make -C syn units UNITS=crs_chien_errata`` and ``make -C syn -j2
+units UNITS="crs_erasure crs_rx_runs crs_key_equation crs_rx_marks"`` on
+commit 37eca5b. Cells and area are those of the mapped netlist, and slack is
+the setup slack at the WC corner after synthesis, before any wire delay.
+
+.. list-table:: Erasure units alone (``make -C syn units``)
+   :header-rows: 1
+
+   * - Unit
+     - Overrides
+     - Cells
+     - Area (µm²)
+     - Worst slack (ps)
+     - Register to register (ps)
+     - Run time (s)
+     - Peak memory (MB)
+   * - ``crs_rx_marks``
+     - ``BEAT_SYMS`` 48
+     - 536
+     - 64
+     - 1,217
+     - 1,658
+     - 19
+     - 283
+   * - ``crs_rx_runs``
+     - ``BEAT_SYMS`` 48
+     - 25,859
+     - 3,489
+     - 1,198
+     - 1,392
+     - 180
+     - 531
+   * - ``crs_erasure``
+     - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 32, ``STAGES`` 3,
+       ``ITER_PER_STAGE`` 11, ``CTX_W`` 61
+     - 50,505
+     - 6,643
+     - 1,030
+     - 1,368
+     - 231
+     - 393
+   * - ``crs_key_equation``
+     - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 32, ``FOLD_CYCLES`` 11,
+       ``CTX_W`` 61
+     - 16,516
+     - 2,149
+     - 1,349
+     - 1,349
+     - 71
+     - 320
+   * - ``crs_chien_errata``
+     - ``GF_M`` 10, ``GF_POLY`` 1033, ``FCR`` 1, ``PAR`` 32, ``POINTS`` 3,
+       ``ROOTS`` 2, ``CTX_W`` 61
+     - 149,064
+     - 20,709
+     - 1,177
+     - 1,205
+     - 465
+     - 630
+
+Every unit meets the 2,083 ps clock at the WC corner with no failing
+endpoint, so no path was pipelined and every latency in the architecture
+document stands. The outputs leave from flops, with at least +1,448 ps. The
+run times and peak memory are those of the flow's synthesis steps on a machine
+shared with other synthesis, layout and simulation runs (load average 10 to 19
+on 8 cores while these ran), so the run times are longer than on an idle
+machine.
+
+.. list-table:: Worst paths of the erasure units
+   :header-rows: 1
+
+   * - Unit
+     - Worst path from an input
+     - Worst path between flops
+   * - ``crs_rx_marks``
+     - ``in_marks`` into the mark bits (+1,217 ps)
+     - the open-burst flag into the mark bits (+1,658 ps)
+   * - ``crs_rx_runs``
+     - ``in_marks`` into the lane-to-position select (+1,198 ps)
+     - start index and depth of stage 4 through the open block's base into
+       stage 5 (+1,392 ps)
+   * - ``crs_erasure``
+     - the codeword length through the exponent n − 1 − j into the first
+       exponentiator stage (+1,030 ps)
+     - a step's locator through its multipliers into Γ and T (+1,368 ps)
+   * - ``crs_key_equation``
+     - ``in_valid`` into the Ω accumulators (+1,415 ps)
+     - the fold count through the operand select, a multiplier and the
+       accumulation into Ω (+1,349 ps)
+   * - ``crs_chien_errata``
+     - ``in_cw_ers`` through the run bounds into the input register
+       (+1,177 ps)
+     - the queue's issue pointer through the erasure and root counts of the
+       issue into the root read pointer (+1,205 ps)
+
+The first run of ``crs_chien_errata``, on commit b931b04, stopped at the
+flow's memory check and gave no netlist. Yosys had inferred the side band that
+follows the points through the 32 register stages from the exponent to the
+values (``side_q``, an unpacked array written stage by stage) as one memory of
+6,592 bits, over the 4,096 of ``SYNTH_MEMORY_MAX_BITS``. The side band is now a
+packed array and maps to flops like the unit's other delay lines, with the same
+logic and latency. After the
+change the unit's testbench passed in all three of its configurations
+(``pytest -n 2 dv/units/chien_errata``), and Verilator ``-Wall`` and slang
+report nothing on the unit at its defaults.
+
+None of the five units has been linked into the block or laid out, so the
+paths to their neighbours, wire delay and the buffering of their resets are
+not yet timed. The port budgets of the section Constraints stand in for the
+neighbours.
+
 Layout
 ------
 
