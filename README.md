@@ -311,8 +311,10 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   values at the error roots and erasures of a codeword, three positions a
   cycle, 264 multipliers and 34 cycles from issue to result on GF(2^10)). The
   block therefore ignores burst marks and `ers_max`, its ports have the widths
-  of the earlier release, and no top-level test, synthesis or layout covers the
-  feature.
+  of the earlier release, and no top-level test covers the feature. Each of
+  the five units meets 480 MHz when synthesized alone (`make -C syn units`,
+  implementation document, section Erasure units), but none is linked into the
+  block or laid out.
 - The synthesis results (`make synth`) were not run again after the changes
   of this release, which leave the shipped builds' behaviour as it was but
   touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
