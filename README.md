@@ -161,7 +161,7 @@ from Verilator's random initial state with seed 1, and
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, every header exactly as the model, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 84 s with eight jobs | `make formal` |
-| mutants | 30, each killed, proved equivalent or (at most two) waived | 56 rows: 24 of the first draw (six left when their lines were removed), 12 drawn over the interleaving lines, 10 over the lines changed since 0383733 and 10 over the four erasure units added since then (M62 left because it does not build, and M63 was drawn in its place). 51 killed, 5 proved equivalent (M06, M35 and M63 with eqy, M51 and M56 with SBY), none waived, none surviving. M53 to M63 were run on their own, M43 to M52 are as their own run found them and the 36 earlier rows as their last full run found them | `make mutants`, `make mutant-proofs` (the rows from M43 on and the proofs of M51, M56 and M63 run alone, by `dv/mutants/run.py` and `dv/mutants/prove.py` with their ids) |
+| mutants | 30, each killed, proved equivalent or (at most two) waived | 56 rows: 24 of the first draw (six left when their lines were removed), 12 drawn over the interleaving lines, 10 over the register, front-end and first erasure-unit lines of this release and 10 over the four erasure units added after them (M62 left because it does not build, and M63 was drawn in its place). 51 killed, 5 proved equivalent (M06, M35 and M63 with eqy, M51 and M56 with SBY), none waived, none surviving. M53 to M63 were run on their own, M43 to M52 are as their own run found them and the 36 earlier rows as their last full run found them | `make mutants`, `make mutant-proofs` (the rows from M43 on and the proofs of M51, M56 and M63 run alone, by `dv/mutants/run.py` and `dv/mutants/prove.py` with their ids) |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,046 of 4,057 lines (99.7%) and 4,823 of 4,862 branches (99.2%); lowest `crs_chien_forney` for lines (98.0%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 21 of 21 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3) | `make coverage` |
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
