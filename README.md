@@ -315,14 +315,15 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   the five units meets 480 MHz when synthesized alone (`make -C syn units`,
   implementation document, section Erasure units), but none is linked into the
   block or laid out.
-- The synthesis results (`make synth`) were not run again after the changes
-  of this release, which leave the shipped builds' behaviour as it was but
-  touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
-  `crs_chase`, `crs_hdr_dec` and the top at their shipped parameters (the
-  size limits, narrower comparisons in the solver, a replay ring that stores
-  only the lane bits of its marks, and stages sized by parameters whose
-  defaults give the earlier sizes). Their rows of the synthesis results are
-  therefore those of the earlier RTL.
+- `make synth` was run again on commit b8d6aca, whose RTL predates this
+  release's register and front-end changes. Every unit and the linked block
+  meet 480 MHz at WC: worst `crs_regs` +207 ps (+395 ps register to
+  register), `crs_hdr_dec` +367 ps, the linked block (3,684,506 cells, 17
+  macros) +207 ps and +367 ps register to register. The rows of the
+  implementation document's Results table were not replaced with these
+  figures, and `crs_regs` and `crs_rx_front` were not synthesized again after
+  their changes in this release (the `LIMITS` register, the bank words and the
+  hold of an aborted header).
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
