@@ -10,6 +10,7 @@ NUM_CORES ?= 4
 # counts, and crs_hdr_ctx is laid out on its own as well, nearer full size.
 PNR_UNITS ?= $(BLOCK_UNITS) crs_hdr_ctx
 PNR_CORES ?= 3
+PNR_ROUTE_CORES ?= 2
 PNR_TOPS = $(sort $(PNR_UNITS) $(BLOCK_UNITS) $(LEAF_UNITS))
 WORK_HOME ?= $(abspath $(CURDIR)/../build/syn)
 GATES_BUILD ?= reduced
@@ -81,7 +82,7 @@ summary:
 # layout
 # Units are laid out one after another even under -j, because a routed unit
 # holds several GB.
-PNR = $(ORFS) LAYOUT=1 NUM_CORES=$(PNR_CORES)
+PNR = $(ORFS) LAYOUT=1 NUM_CORES=$(PNR_CORES) PNR_ROUTE_CORES=$(PNR_ROUTE_CORES)
 
 pnr:
 	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done

@@ -103,6 +103,13 @@ PNR_PARAMS_crs_chien_forney = GF_M 10 BEAT_SYMS 4 N_MAX 1023 GF_POLY 1033 FCR 1 
 # symbols, and the delay line and the ring of parity sets keep their depth.
 PNR_PARAMS_crs_encoder = GF_M 10 BEAT_SYMS 8 N_MAX 1023 GF_POLY 1033 FCR 1 PAR 4
 
+# The full-size unit (10 macros, 14,111 cells) ran out of memory twice in
+# detailed routing. Its layout takes the beat of the small build, 16 symbols
+# of 8 bits, which keeps the macro kind, the two banks, the pairing of columns
+# and the pipeline with three columns instead of five. make synth still maps
+# the full size.
+PNR_PARAMS_crs_delay_buffer = GF_M 8 BEAT_SYMS 16 LATENCY 1012
+
 # 42,487 cells, most of it the state of 256 entries in flops and the
 # descriptors that wait for the RAM port. Keeping the first four corrections
 # of every stored word (header masks are cut to the same bits) brings it to
@@ -123,12 +130,15 @@ PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 2 SLOTS 2
 # coefficients.
 PNR_PARAMS_crs_bm = GF_M 10 GF_POLY 1033 PAR 8 STAGES 3 ITER_PER_STAGE 4 CTX_W 61
 
-# 63,910 cells at 384 bits a row. The search, the parity sum
-# over all 24 rows and the two read ports stay, and each read port selects
-# from 160 bits instead of 384, so the read path is one level shorter.
-PNR_PARAMS_crs_hdr_ctx = BITS 160
+# 63,910 cells at 384 bits a row and 30,955 at 160, which did not reach
+# routing. At 80 bits a row it maps to 21,153 cells. The search, the parity
+# sum over all 24 rows, the two read ports and every register stage stay, and
+# each read port selects from 80 bits instead of 384, so the read path is two
+# levels shorter.
+PNR_PARAMS_crs_hdr_ctx = BITS 80
 
-# The 3,840 H inputs of a context need a longer die edge than 40 % gives.
+# The H inputs of a context (1,920 at 80 bits a row) need a longer die edge
+# than 40 % gives.
 PNR_UTILIZATION_crs_hdr_ctx = 25
 
 # The decoder is laid out flat with two contexts. Its check, ranking,
@@ -237,10 +247,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan and placement
 # The delay buffer's macros are placed by a script instead of the macro
 # placer, which turned their clock pins to the die edge, far from the flops
-# that write them, and the macros then missed hold on their write pins.
+# that write them, and the macros then missed hold on their write pins. The
+# die holds the six macros of the layout build in two rows.
 ifeq ($(LAYOUT)-$(DESIGN_NAME),1-crs_delay_buffer)
-export DIE_AREA = 0 0 330 250
-export CORE_AREA = 2 2 328 248
+export DIE_AREA = 0 0 240 250
+export CORE_AREA = 2 2 238 248
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/crs_delay_buffer_macros.tcl
 else
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(DESIGN_NAME)),40)
@@ -249,7 +260,16 @@ export PLACE_DENSITY ?= 0.60
 
 # Hold is repaired on estimated parasitics before detailed routing, and the
 # extracted ones can take a few ps off a short path, so the repair overfixes.
-export HOLD_SLACK_MARGIN ?= 20
+# The encoder's delay-line macros lost 29 ps of hold at BC between global
+# routing and the routed design, so that unit is repaired to 50 ps.
+PNR_HOLD_MARGIN_crs_encoder = 50
+export HOLD_SLACK_MARGIN ?= $(or $(PNR_HOLD_MARGIN_$(DESIGN_NAME)),20)
+
+# Detailed routing holds most of a layout's memory, and every router thread
+# keeps its own workers, so the router runs on fewer threads than the other
+# steps.
+export PNR_ROUTE_CORES ?= 2
+export PRE_DETAIL_ROUTE_TCL = $(SYN_DIR)/route_threads.tcl
 
 # The platform adder map is cleared because it instantiates half-adder
 # cells that the platform lists as dont_use.

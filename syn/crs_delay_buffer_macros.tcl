@@ -1,9 +1,10 @@
 # Each column of the two arrays is a pair of macros, one per bank, that share
 # write data and feed one read multiplexer. The two macros of a pair face each
 # other across a channel, so their pins and the flops that write and read them
-# sit in that channel on the same leaves of the clock tree. Three pairs stand
-# in the bottom row with the clock pins at their top corners, and two in the
-# top row turned over, so every clock pin faces the band in the middle.
+# sit in that channel on the same leaves of the clock tree. The first half of
+# the pairs (the larger half) stands in the bottom row with the clock pins at
+# their top corners, and the rest in the top row turned over, so every clock
+# pin faces the band in the middle.
 
 set macro_width 33.25
 set macro_height 84.0
@@ -32,10 +33,27 @@ proc crs_macro {array bank column} {
   return [lindex $found 0]
 }
 
+# columns of an array, from the macros of its first bank
+proc crs_columns {array} {
+  set count 0
+  while {![catch {crs_macro $array 0 $count}]} {
+    incr count
+  }
+  if {$count == 0} {
+    error "crs_delay_buffer_macros: no macros in $array"
+  }
+  return $count
+}
+
 # pairs per row, bottom row first
-set rows [list \
-  [list {u_hard_ram 0} {u_hard_ram 1} {u_hard_ram 2}] \
-  [list {u_hard_ram 3} {u_conf_ram 0}]]
+set pairs {}
+foreach array {u_hard_ram u_conf_ram} {
+  for {set column 0} {$column < [crs_columns $array]} {incr column} {
+    lappend pairs [list $array $column]
+  }
+}
+set bottom_count [expr {([llength $pairs] + 1) / 2}]
+set rows [list [lrange $pairs 0 [expr {$bottom_count - 1}]] [lrange $pairs $bottom_count end]]
 
 foreach row_pairs $rows row {0 1} {
   set count [llength $row_pairs]

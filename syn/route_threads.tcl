@@ -1,0 +1,2 @@
+# router threads
+set_thread_count $::env(PNR_ROUTE_CORES)
