@@ -544,8 +544,17 @@ netlist. ``crs_chase`` keeps one solver lane (``LANES`` 1, which needs
 ``ETA_MAX`` 1), and ``crs_hdr_dec`` keeps two Fano contexts over H banks of
 18 rows of 32 bits. The grant across the contexts and the winner search across
 the lanes are therefore narrower than in the block. ``crs_hdr_ctx`` is also
-laid out on its own, at 160 bits a row, so that one context is laid out close
-to its full size.
+laid out on its own, with all 24 rows at 80 bits a row, so that one context is
+laid out with both read ports and every register stage. Each read port then
+selects from 80 bits instead of 384, two levels of selection fewer than in the
+block. The two starts at 160 bits a row (30,955 cells) stopped before routing.
+
+``crs_delay_buffer`` at full size (ten macros) was stopped twice by the
+out-of-memory killer in detailed routing. It is laid out at the beat of the
+small build, 16 symbols of 8 bits (``GF_M`` 8, ``BEAT_SYMS`` 16), with the same
+macro kind, the same two banks of paired columns, the same scripted placement
+and the same pipeline, and with three columns of macros instead of five (six
+macros). The full size is covered by ``make synth`` only.
 
 .. list-table:: Layout parameters
    :header-rows: 1
@@ -579,8 +588,8 @@ to its full size.
        ``ITER_PER_STAGE`` 4, ``CTX_W`` 61 (t = 4)
      - 30,797
    * - ``crs_hdr_ctx``
-     - ``BITS`` 160 (all 24 rows)
-     - 30,955 (layout run on 5ceca4d)
+     - ``BITS`` 80 (all 24 rows)
+     - 21,153
    * - ``crs_hdr_dec``
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 18,
        ``HDR_BITS`` 32
@@ -598,8 +607,8 @@ to its full size.
      - ``CORR_LIMIT`` 4
      - 30,564
    * - ``crs_delay_buffer``
-     - as for synthesis (full size)
-     - 14,111 (its layout runs)
+     - ``GF_M`` 8, ``BEAT_SYMS`` 16, ``LATENCY`` 1012 (six macros)
+     - 4,865
    * - ``crs_chase_lane``
      - as for synthesis (full size)
      - 16,610 (``make synth``)
@@ -758,21 +767,29 @@ Layout settings
        edge has room for only 3,804 pins. The decoder, which contains two
        contexts, is given the same value.
    * - ``DIE_AREA``, ``CORE_AREA``, ``MACRO_PLACEMENT_TCL``
-     - 330 µm by 250 µm and ``syn/crs_delay_buffer_macros.tcl`` for
+     - 240 µm by 250 µm and ``syn/crs_delay_buffer_macros.tcl`` for
        ``crs_delay_buffer``
      - the macros are placed by script, see below
    * - ``PLACE_DENSITY``
      - 0.60 (platform default)
      - stated in the configuration so that a change is deliberate
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
+     - 20 ps, and 50 ps for ``crs_encoder`` (``PNR_HOLD_MARGIN_<unit>``)
      - hold is repaired in clock tree synthesis and global routing on
        estimated parasitics, and the parasitics extracted after detailed
        routing took up to 3.4 ps off the hold slack of ``crs_bm`` (first
-       attempt), so the repair overfixes
+       attempt), so the repair overfixes. On the write pins of the
+       encoder's delay-line macros they took 29 ps off at BC (second
+       attempt).
    * - ``NUM_CORES``
      - 3 (``PNR_CORES``)
      - the runs share the machine with other jobs
+   * - router threads
+     - 2 (``PNR_ROUTE_CORES``)
+     - detailed routing holds most of a layout's memory, and each router
+       thread keeps its own routing workers. ``syn/route_threads.tcl``
+       (``PRE_DETAIL_ROUTE_TCL``) sets the thread count before the router
+       starts, and every other step keeps ``NUM_CORES``.
    * - ``VERILOG_TOP_PARAMS``
      - ``PNR_PARAMS_<unit>`` when set, otherwise the synthesis parameters
      - smaller sizes for the large units (section Layout)
@@ -780,19 +797,22 @@ Layout settings
 Macro placement of the delay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The flow's macro placer turned nine of the ten macros of ``crs_delay_buffer``
-so that their clock pins faced the top or bottom edge of the die, and the
-macros then missed hold on their write pins (section Layout results). Every
-pin of a ``fakeram7_256x256`` lies on one 84 µm edge, with the clock pin at
-its end. ``syn/crs_delay_buffer_macros.tcl`` therefore places the macros
-itself, and the macro placer finds them fixed and skips them. The two
+The flow's macro placer turned nine of the ten macros of the full-size
+``crs_delay_buffer`` so that their clock pins faced the top or bottom edge of
+the die, and the macros then missed hold on their write pins (section Layout
+results). Every pin of a ``fakeram7_256x256`` lies on one 84 µm edge, with the
+clock pin at its end. ``syn/crs_delay_buffer_macros.tcl`` therefore places the
+macros itself, and the macro placer finds them fixed and skips them. The two
 macros of one column of an array (one per bank) share their write data and
 one read multiplexer, so they stand as a pair, mirrored so that their pin
 edges face each other across a 30 µm channel. The flops that write and read
 a column are placed in its channel, next to the macro pins and on the same
-clock tree leaves. Three pairs stand in a bottom row and two in a top row
-turned over, so every macro clock pin ends at the band between the rows. The
-die is set to 330 µm by 250 µm.
+clock tree leaves. The script finds the columns of both arrays from the macro
+names. The larger half of the pairs stands in a bottom row and the rest in a
+top row turned over, so every macro clock pin ends at the band between the
+rows. The full size had three pairs below and two above on a die of 330 µm by
+250 µm. The layout build has two pairs of the hard array below and the pair of
+the confidence array above, on a die of 240 µm by 250 µm.
 
 Sign-off checks
 ~~~~~~~~~~~~~~~

@@ -211,9 +211,15 @@ are laid out flat rather than as glue beside `crs_chase_lane` and
 codewords of up to 63 symbols (34,031 cells in its layout run), and the
 header decoder with two Fano contexts over H banks of 18 rows of 32 bits
 (32,798 cells).
-`crs_hdr_ctx` is laid out on its own as well, at 160 bits a row. The layout
-parameters of every unit, which default to the shipped values, are listed in
-the implementation document (section Layout) and in `syn/config.mk`.
+`crs_hdr_ctx` is laid out on its own as well, with its 24 rows at 80 bits
+(21,153 cells). `crs_delay_buffer` is laid out at the beat of the small build
+(`GF_M` 8, `BEAT_SYMS` 16), with six macros of the same kind in the same banks,
+pairs and scripted placement instead of ten, because detailed routing of the
+full size ran out of memory twice. Its full size is covered by `make synth`
+only. The layout parameters of every unit, which default to the shipped
+values, are listed in the implementation document (section Layout) and in
+`syn/config.mk`. Detailed routing runs on 2 threads (`PNR_ROUTE_CORES`) and
+the other layout steps on 3 (`PNR_CORES`).
 
 Synthesis and layout figures per unit are in the implementation document,
 sections Results and Layout results. The mutant table is
