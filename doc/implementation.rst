@@ -1115,6 +1115,56 @@ cores), and peak memory is the largest of any step.
      - about 45, 17 of them in detailed routing
      - 11.2 (stopped routing)
      - own flop
+   * - ``crs_hdr_ctx`` (80 bits a row, detailed routing started three times)
+     - ``BITS`` 80
+     - 7075dfc
+     - 21,153
+     - not reached (23,842 after global routing)
+     - not reached (+147 after global routing, estimated)
+     - +20.2 after global routing, estimated
+     - not reached (926 violations in the second optimization iteration of
+       the third start)
+     - no, detailed routing stopped three times, twice to keep memory for
+       ``crs_bm`` and once for time
+     - 23 to global routing, then 34, 34 and 61 of stopped routing
+     - 8.0 (stopped routing)
+     - own flop
+   * - ``crs_bm`` (61-bit context, 2 threads)
+     - ``PAR`` 8, ``ITER_PER_STAGE`` 4
+     - b8d6aca
+     - 25,854
+     - 26,350
+     - +841 / +1,399
+     - +99 / +14
+     - 0
+     - yes
+     - 171
+     - 7.1
+     - own flop
+   * - ``crs_encoder`` (third attempt, hold margin 50 ps)
+     - ``BEAT_SYMS`` 8, ``PAR`` 4
+     - 44522b6
+     - 27,427
+     - not reached (29,536 after global routing)
+     - not reached (+667 after global routing, estimated)
+     - +49.3 after global routing, estimated
+     - not reached
+     - no, detailed routing not started for lack of memory
+     - 32 to global routing
+     - 1.0
+     - own flop
+   * - ``crs_delay_buffer`` (small build's beat, six macros placed by script)
+     - ``GF_M`` 8, ``BEAT_SYMS`` 16
+     - 44522b6
+     - 4,865
+     - not reached (16,782 after global routing)
+     - not reached (+854 after global routing, estimated)
+     - +19.3 after global routing, estimated
+     - not reached
+     - no, detailed routing not started for lack of memory
+     - 20 to global routing
+     - 1.1
+     - own flop
 
 The second attempt of ``crs_encoder`` fails hold at the BC corner on 104
 endpoints, every one a write-data pin (``wd_in``) of the delay-line macros of
@@ -1236,6 +1286,71 @@ was then held so that only one layout ran, and stopped when it could no
 longer finish in the time left. Both starts count as its two attempts, so
 it has no routed figure and is listed as a miss.
 
+The runs on commits 7075dfc and 44522b6 ran the detailed router on 2 threads
+(``PNR_ROUTE_CORES``) and every other step on 3. Each ran from its own copy
+of its commit, with the steps of ``make -C syn pnr-<unit>`` taken in two
+parts: the flow's targets up to global routing, and then ``finish`` and
+``syn/pnr_sta.tcl``, so that detailed routing could wait for memory. They
+shared the machine with ``make synth``, the detailed routing of ``crs_bm``
+(commit b8d6aca, 2 threads for every step) and test builds, at a load of 14 to
+24 on 8 cores.
+
+Two threads did not bring detailed routing far below the earlier figures. The
+first iteration of ``crs_bm`` peaked at 6.9 GB and its first optimization
+iteration held 7.4 GB, against 8.6 to 8.9 GB for its runs on 3 threads, and
+``crs_hdr_ctx`` held 6.9 GB with 21,153 cells. The memory grew with the share
+of the die that the first iteration had routed (``crs_hdr_ctx``: 2.7 GB at
+10 %, 5.6 GB at 30 %, 6.8 GB at 80 %), not with the threads. Two routings of
+this size beside the other jobs left less than 1.5 GB of the 24 GB, so only
+one ran at a time and the later units waited at global routing. The first
+iteration of ``crs_bm`` took 40 minutes on 2 threads and its first
+optimization iteration more than an hour, at the load given above.
+
+``crs_hdr_ctx`` at 80 bits a row maps to 21,153 cells, and at 25 %
+utilization its 2,258 ports were placed without trouble. Clock tree synthesis
+placed 258 hold buffers and global routing 102 more, and global routing ended
+at +147 ps setup and +20.2 ps hold, both estimated, with the worst setup path
+from ``pending_q[2]`` to ``leaf_parity_q[12]``. Detailed routing was started
+three times from that global routing result. The first start was stopped at
+90 % of its first iteration (28 minutes, 3,918 violations, 6.9 GB), because
+the routing of ``crs_bm`` beside it grew by 0.4 GB a minute and the machine
+had 1.5 GB left. The second was stopped at 70 % of its first iteration, when
+less than 1.2 GB was left. The third ran alone after ``crs_bm`` had finished
+routing. Its first iteration ended with 7,339 violations after 23 minutes,
+the first optimization iteration brought them to 980, and it was stopped for
+time at 40 % of the second optimization iteration (926 violations, 61 minutes,
+8.0 GB peak). The unit therefore has no routed figure.
+
+``crs_bm`` passes on commit b8d6aca, with the 61-bit context and the error
+evaluator sized by the parity count. It ran with 2 threads in every step,
+including detailed routing, which took 128 minutes. Its cells after synthesis
+(25,854) are fewer than in its earlier runs, because the evaluator now keeps t
+coefficients.
+
+``crs_encoder`` was laid out a third time with a hold margin of 50 ps
+(``PNR_HOLD_MARGIN_crs_encoder``), for the 29 ps that the write pins of its
+delay-line macros lost between global routing and the routed design in the
+second attempt. Clock tree synthesis placed 475 hold buffers and global
+routing 594 more (612 in all in the second attempt), and global routing ended
+at +667 ps setup and +49.3 ps hold, both estimated, with 29,536 cells. Its
+detailed routing was not started, because one routing at a time fit in memory
+and ``crs_hdr_ctx`` came first, so whether the margin holds on the routed
+design is not known. Registering the macro inputs beside the macros, the
+alternative in the RTL, was not tried.
+
+``crs_delay_buffer`` at the beat of the small build maps to 4,865 cells and
+six macros. The placement script put the two pairs of the hard array in the
+bottom row and the pair of the confidence array above them. Clock tree
+synthesis placed 1,142 hold buffers and ended at +20.0 ps hold and +933 ps
+setup. On the parasitics of global routing 608 endpoints failed hold again,
+the worst a write pin of ``u_hard_ram.g_bank[0].g_column[0]`` at −65 ps, and
+1,260 more buffers brought them to +19.3 ps, with +854 ps setup and 16,782
+cells. The macro write pins thus lose tens of ps of hold between the estimates
+after placement and after global routing, as in the encoder. Its detailed
+routing was not started in the time. The full-size unit held 10 to 14 GB in
+detailed routing with 14,111 cells, more than units of twice as many cells, so
+this one was not started beside another routing.
+
 ``crs_rx_out`` passes. Its core is 4,319 µm² at 44 % utilization, and clock
 tree synthesis closed 906 endpoints short of hold, nearly all behind inputs,
 with 1,224 hold buffers. The worst setup path runs from ``exists_s4`` to
@@ -1306,17 +1421,20 @@ setup path is the same as in the first attempt (+782 ps at WC). The core is
 9,717 µm² at 41 % utilization. Recovery has at least +1,599 ps and removal at
 least +87 ps, both from ``rst_n``.
 
-.. list-table:: Units not laid out
+.. list-table:: Units not laid out on the current RTL
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - ``crs_chien_forney``, ``crs_lrs_select``, ``crs_chase`` (flat, with
-       its lane), ``crs_regs``, ``crs_soft_queue``
-     - the layout parameters are set but have not been run
+   * - ``crs_regs``
+     - its RTL is being changed (a read-only register and rules for the H
+       banks), so it has not been laid out
+   * - ``crs_soft_queue``
+     - started once on 64323d0 and stopped in detailed routing, and not run
+       on the current RTL, for lack of time and memory
    * - ``crs_hdr_dec``
-     - the layout parameters are set but have not been run. After synthesis
-       at them the worst setup slack is +755 ps at WC, inside a context, and
+     - not run, for lack of time and memory. After synthesis at its layout
+       parameters the worst setup slack is +755 ps at WC, inside a context, and
        over banks of 24 rows of 64 bits it is +574 ps (the flow's ``synth``
        step and ``syn/sta.tcl`` at ``PNR_PARAMS_crs_hdr_dec`` on commit
        638edcd)

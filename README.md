@@ -187,6 +187,10 @@ the RTL the run used:
 | `crs_chien_forney` | `BEAT_SYMS` 4, `T_LIMIT` 2, `REPLAY_LATENCY` 64, `TAGS` 8, `PICKS` 1 | d436cb5 | 35,887 / 36,975 | +721 / +1,240 ps | +59 / +17 ps | 0 | yes | 69 min | 10.8 GB |
 | `crs_soft_queue` (first attempt, stopped) | `CORR_LIMIT` 4 | 64323d0 | 30,564 / not reached | not reached | not reached | not reached | no, stopped in detailed routing at 11.2 GB to keep two runs within memory | 40 min | 11.2 GB (stopped routing) |
 | `crs_hdr_ctx` | `BITS` 160 | 5ceca4d | 30,955 / not reached | not reached (+310 ps estimated after placement) | not reached | not reached | no | 82 min to the end of placement | 0.9 GB |
+| `crs_bm` (61-bit context, 2 threads) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | b8d6aca | 25,854 / 26,350 | +841 / +1,399 ps | +99 / +14 ps | 0 | yes | 171 min | 7.1 GB |
+| `crs_hdr_ctx` (80 bits a row) | `BITS` 80 | 7075dfc | 21,153 / not reached | not reached (+147 ps estimated after global routing) | +20.2 ps estimated after global routing | not reached (926 violations in the second optimization iteration) | no, detailed routing stopped three times, twice to keep memory for `crs_bm` and once for time | 23 min to global routing, then 34, 34 and 61 min of stopped routing | 8.0 GB (stopped routing) |
+| `crs_encoder` (third attempt, hold margin 50 ps) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 44522b6 | 27,427 / not reached | not reached (+667 ps estimated after global routing) | +49.3 ps estimated after global routing | not reached | no, detailed routing not started for lack of memory | 32 min to global routing | 1.0 GB |
+| `crs_delay_buffer` (small build's beat, six macros placed by script) | `GF_M` 8, `BEAT_SYMS` 16 | 44522b6 | 4,865 / not reached | not reached (+854 ps estimated after global routing) | +19.3 ps estimated after global routing | not reached | no, detailed routing not started for lack of memory | 20 min to global routing | 1.1 GB |
 
 The rows marked with the earlier port constraints timed the ports against
 the clock port. Layout now times them against one of the unit's own
@@ -235,12 +239,26 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 - Layout (`make pnr`) has passed under the current port constraints for
   `crs_rx_front`, `crs_rx_out`, `crs_syndrome`, `crs_lrs_select`,
-  `crs_chien_forney` and `crs_chase` (flat, one lane), each on
+  `crs_chien_forney`, `crs_chase` (flat, one lane) and `crs_bm`, each on
   its interleaving RTL at the reduced sizes given in the table above, so
   `make pnr`, which fails until every unit of `PNR_UNITS` passes, fails and
   the layout sign-off is incomplete. Detailed routing of a unit of about
-  30,000 cells held 9 to 11 GB here, so only one routing ran at a time.
-  - Misses after two attempts: `crs_encoder` (second attempt routed with no
+  30,000 cells held 9 to 11 GB on 3 threads and 7 to 8 GB on 2 (`crs_bm`,
+  and `crs_hdr_ctx` with 21,153 cells). The memory grew with the share of the
+  die routed rather than with the threads, so two routings beside the other
+  jobs still left less than 1.5 GB of the 24 GB, and only one ran at a time.
+  - `crs_hdr_ctx` at 80 bits a row has not been routed. Global routing ended
+    with +147 ps setup and +20.2 ps hold (estimated). Detailed routing was
+    stopped twice for memory in its first iteration and a third time for time
+    in its second optimization iteration, with 926 violations left.
+  - `crs_encoder` was laid out a third time with a 50 ps hold margin and
+    reached global routing with +667 ps setup and +49.3 ps hold (estimated).
+    Its detailed routing has not been run, so whether the margin covers the
+    29 ps that its macro write pins lost in routing is not known.
+  - `crs_delay_buffer` at the small build's beat (six macros) reached global
+    routing with +854 ps setup and +19.3 ps hold (estimated), and its
+    detailed routing has not been run.
+  - Earlier misses after two attempts: `crs_encoder` (second attempt routed with no
     DRC violation and setup +719 / +1,234 ps, but hold −9.4 ps at BC on 104
     endpoints, every one a write-data pin of its delay-line macros, whose
     50 ps hold time the flow's repair left short), `crs_delay_buffer` with
@@ -251,21 +269,21 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     first iteration), and `crs_hdr_ctx` at 160 bits a row (30,955 cells; the
     first start stopped in pin placement at 40 % utilization, the second, at
     25 %, was placed with +310 ps estimated setup slack and then stopped).
-  - `crs_bm` passed at t = 4 on commit 5b2a7af, with the 57-bit context, but
-    its RTL has changed since (error evaluator sized by the parity count, and
-    comparisons at the width of 2t), so it must be laid out again. A run at
-    the 61-bit context was stopped by the out-of-memory killer at 8.9 GB.
+  - `crs_bm` passes at t = 4 on commit b8d6aca, its current RTL, with the
+    61-bit context.
   - `crs_soft_queue` (30,564 cells) was started once at four corrections a
     descriptor and stopped in detailed routing at 11.2 GB so that one routing
     ran at a time, and its RTL has changed since (a header's bit count is
-    kept in a stored word with fewer corrections). `crs_regs` (30,901 cells
+    kept in a stored word with fewer corrections). It has not been laid out
+    on the current RTL. `crs_regs` (30,901 cells
     at two sequences a bank) has not been laid out, and its RTL has changed
-    (the size limits).
+    (the size limits), and it is being changed again (a read-only register
+    and rules for the H banks).
   - The layout size parameters added in this release bring `crs_chien_forney`
     to 35,887 cells, `crs_chase` to 34,031 and `crs_hdr_dec` to 32,798, above
-    the 30,000 cells aimed at. The first two pass. The first layout of
-    `crs_hdr_dec` (banks of 18 rows of 32 bits, which hold no header code
-    over GF(2^4)) had not finished when these results were written.
+    the 30,000 cells aimed at. The first two pass. `crs_hdr_dec` (banks of
+    18 rows of 32 bits, which hold no header code over GF(2^4)) has not been
+    laid out, for lack of time and memory.
 - The gate-level checks run on a reduced build, not on the shipped ones,
   because the small build's netlist (2,112,931 cells) held more than 13 GB in
   Verilator and 15 GB in Icarus without reaching the first simulated cycle,
