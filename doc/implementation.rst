@@ -217,26 +217,23 @@ yet, so ``syn/sta.tcl`` turns off recovery and removal checks.
 Results
 -------
 
-The unit figures below are from one ``make synth`` run of every unit on the
-current RTL, with symbol interleaving (the ``units`` target gives the same
-figures for single units). Cells and area are the Yosys statistics of the
+Every figure below is from one ``make synth`` run on commit b8d6aca, three
+tops at a time (``-j3``): the twelve units, the two repeated modules and the
+linked block (the ``units`` target gives the same figures for single units).
+Cells and area are the Yosys statistics of the
 mapped netlist, macros included. Slack is the worst setup slack at the WC
 corner after synthesis, over all paths and over register-to-register paths
 alone. For ``crs_chase``, ``crs_hdr_dec`` and the block the cells and area are
 those of the linked design, every instance of a lane or context counted. No
 wire parasitics exist before placement, so every slack is optimistic. Run time
 and peak memory are those of the flow's synthesis steps, on a machine shared
-with other builds (load 12 to 36 on 8 cores), so the run times are long by a
-factor of two or more. The rows of ``crs_hdr_ctx`` and ``crs_hdr_dec`` are
-from a later run of those two after the change of the extension grant
-(``make -C syn units UNITS="crs_hdr_ctx crs_hdr_dec"``), and the linked
-block (``make -C syn link``) links those two netlists with the others of the
-full run. The full run synthesized ``crs_syndrome`` with the default output
-gap of one cycle, while the block sets it to 11 (``OUT_GAP``), so its row is
-from a later run with the gap of the block (``make -C syn units
-UNITS=crs_syndrome``), and the linked block still contains the netlist with
-the gap of one cycle. The gap only sets how often the queue of syndrome sets
-is popped.
+with two layouts and other builds (load 11 to 24 on 8 cores), so the run times
+are long by a factor of two or more.
+
+The run took 3 hours 17 minutes. Every unit, both repeated modules and the
+linked block finished with no failing endpoint and with every report section
+present. A path class that has no path in a unit (input to output in most of
+them) is reported as such, not left out.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -255,7 +252,7 @@ is popped.
      - 0
      - 1,360
      - 1,436
-     - 17
+     - 46
      - 355
    * - ``crs_syndrome``
      - 133,348
@@ -263,31 +260,31 @@ is popped.
      - 0
      - 960
      - 1,284
-     - 1,134
-     - 751
+     - 1,828
+     - 753
    * - ``crs_bm``
      - 97,891
      - 12,196
      - 0
      - 1,339
      - 1,350
-     - 175
-     - 495
+     - 722
+     - 496
    * - ``crs_chien_forney``
-     - 356,467
-     - 47,051
+     - 355,114
+     - 46,976
      - 0
-     - 901
-     - 901
-     - 2,770
-     - 2,964
+     - 928
+     - 928
+     - 6,436
+     - 3,021
    * - ``crs_delay_buffer``
      - 14,179
      - 29,493
      - 10
      - 1,188
      - 1,630
-     - 12
+     - 38
      - 319
    * - ``crs_soft_queue``
      - 42,487
@@ -295,7 +292,7 @@ is popped.
      - 2
      - 815
      - 1,164
-     - 53
+     - 243
      - 385
    * - ``crs_rx_out``
      - 128,148
@@ -303,56 +300,56 @@ is popped.
      - 0
      - 889
      - 1,142
-     - 286
-     - 578
+     - 1,194
+     - 577
    * - ``crs_lrs_select``
-     - 276,459
-     - 36,050
+     - 276,163
+     - 36,032
      - 0
-     - 807
-     - 936
-     - 1,429
-     - 2,321
+     - 880
+     - 990
+     - 3,654
+     - 2,330
    * - ``crs_chase`` (eight lanes linked)
-     - 952,991
-     - 123,516
+     - 942,119
+     - 122,958
      - 0
-     - 983
-     - 1,056
-     - 1,598
-     - 3,149
+     - 982
+     - 1,022
+     - 5,217
+     - 3,137
    * - ``crs_hdr_dec`` (16 contexts linked)
-     - 1,267,277
-     - 133,347
+     - 1,267,983
+     - 133,409
      - 0
-     - 357
-     - 357
-     - 1,321
-     - 1,465
+     - 367
+     - 367
+     - 1,622
+     - 1,461
    * - ``crs_encoder``
      - 256,241
      - 47,831
      - 5
      - 950
      - 950
-     - 580
-     - 1,424
+     - 3,266
+     - 1,413
    * - ``crs_regs``
-     - 143,663
-     - 18,990
+     - 142,056
+     - 18,841
      - 0
-     - 130
-     - 491
-     - 1,878
-     - 632
+     - 207
+     - 395
+     - 2,704
+     - 628
    * - ``crs_rsfec_top`` (linked block)
-     - 3,691,959
-     - 500,464
+     - 3,684,506
+     - 500,103
      - 17
-     - 130
-     - 357
-     - 522
-     - 12,305
+     - 207
+     - 367
+     - 503
+     - not recorded
 
 .. list-table:: Repeated modules, mapped once and linked into their units (``make synth``)
    :header-rows: 1
@@ -369,38 +366,38 @@ is popped.
      - 6,603
      - 431
      - 544
-     - 300
-     - 437
+     - 454
+     - 436
    * - ``crs_chase_lane`` (one Chase lane)
      - 16,610
      - 2,530
      - 978
      - 1,274
-     - 124
-     - 318
+     - 416
+     - 317
 
 The winner search across the eight Chase lanes meets the clock in the linked
-``crs_chase`` (+983 ps worst, +1,056 ps register to register). The linked
-``crs_hdr_dec`` meets it with +357 ps. Its worst path runs from a context's
-best metric into the result stage's winner choice, with the ranking stage
-next (+363 ps). The extension grant, from a context's registered request
-through the prefix count of the 16 requests back into the contexts' counts,
-has +647 ps, through the scan that gates the search +571 ps, and into the
-global count +767 ps. That path had missed by 70 ps on 456 endpoints before
-the change in the table of paths below.
+``crs_chase`` (+982 ps worst, +1,022 ps register to register). Its worst path
+between flops runs from the tag of the pass stage (``pass_tag_q``) into the
+first stage of lane 0 (``keep_s1``), and its worst path overall from the read
+return of the delay buffer into the row mask.
 
-The linked block meets the clock with +130 ps, the worst slack of
-``crs_regs`` alone, and +357 ps register to register, that of the linked
-``crs_hdr_dec``, so no path between units is worse. The block's timing run leaves out
-the paths through the four synchronized reset nets (``syn/link_timing.tcl``).
+The linked block meets the clock with +207 ps, the worst slack of
+``crs_regs`` alone, and +367 ps register to register, that of the linked
+``crs_hdr_dec``, so no path between units is worse. The block's timing run
+leaves out the paths through the four synchronized reset nets (``syn/link_timing.tcl``).
 Each leaves ``crs_reset_sync`` as one net through one gate into thousands of
 pins (6,595 for the datapath reset), because every unit was mapped with its
 reset as an ideal input port, and an earlier run of the block put the flop
 behind that gate at −33,482 ps. That figure is the delay of one unbuffered
 gate, not of a logic path, and layout buffers the net and checks it as
 recovery and removal. The run time of the block row is the wall-clock time of
-the glue synthesis and the linked timing run in OpenSTA, and its peak memory
-is that of the linked timing run.
+the glue synthesis and the linked timing run in OpenSTA, taken from the times
+of the block's log and reports, because the flow logs no time or memory for a
+run in OpenSTA alone. The table that ``make synth`` prints therefore gives
+the block 23 s and 216 MB, those of the glue synthesis only. The peak memory of the
+linked timing run was not recorded in this run, and an earlier run of it held
+12.3 GB.
 
 Symbol interleaving grew ``crs_chien_forney`` (two evaluator banks),
 ``crs_lrs_select`` (one list per codeword of a block), ``crs_chase`` (the
@@ -408,6 +405,14 @@ per-context confidence store and the two-stage lane solvers), ``crs_encoder``
 (parity of four codewords a block), ``crs_syndrome`` and ``crs_rx_out``.
 ``crs_regs`` lost 326 ps of slack to the increments of up to four codewords a
 beat, which are registered and added one cycle later.
+
+Against the run before this release's RTL changes, ``crs_bm``,
+``crs_soft_queue`` and ``crs_encoder`` map to the same cell counts at their
+shipped parameters. ``crs_regs`` has 1.1 % fewer cells and +207 ps instead of
++130 ps, but +395 ps instead of +491 ps between flops, ``crs_chase`` 1.1 %
+fewer, ``crs_chien_forney`` 0.4 % fewer (+928 ps instead of +901 ps),
+``crs_lrs_select`` 0.1 % fewer (+880 ps instead of +807 ps) and
+``crs_hdr_dec`` 0.06 % more (+367 ps instead of +357 ps).
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -502,8 +507,11 @@ mapped back to one ripple chain by synthesis (+416 ps), so it was reverted.
 Summing the corrected counts of four codewords in the same cycle left the
 counter path at +44 ps, so the increments are now registered and added one
 cycle later, and a read adds the pending increment. The counter update then
-has +530 ps, and the worst path of the unit, at +130 ps, runs from the pending
-increment through that add to ``apb_prdata`` (``make -C syn unit-crs_regs``).
+had +530 ps (``make -C syn unit-crs_regs``). In ``make synth`` the worst path
+of the unit, at +207 ps, runs from the pending increment through that add to
+``apb_prdata``, and the worst path between flops, at +395 ps, from a stored
+bank descriptor through the product of the extension bound into
+``bound_rhs_q``, which is loaded only while the bank is not valid.
 
 The H banks of ``crs_regs`` hold 18,432 bits in flops, because each of the 16
 Fano contexts reads two columns of H in every cycle.
@@ -1784,8 +1792,5 @@ layout figures include all of these, at both corners, but only for the
 units that reached the end of a layout run (section Layout results). Every
 other unit has synthesis figures only.
 
-The linked block (``crs_rsfec_top``) and the linked ``crs_hdr_dec`` were not
-synthesized again after the last change of the header search path, so their
-figures are from the RTL before it. The block's timing leaves out the paths
-through the four synchronized reset nets, which only layout buffers, and the
-block has not been laid out.
+The block's timing leaves out the paths through the four synchronized reset
+nets, which only layout buffers, and the block has not been laid out.
