@@ -159,7 +159,7 @@ Every bench starts from Verilator's random initial state with seed 1, and
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
-| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +130 ps (`crs_regs`, an APB read of a counter with its pending increment); `crs_hdr_dec` with its 16 contexts linked +357 ps, `crs_hdr_ctx` alone +431 ps, `crs_chase` with its eight lanes linked +983 ps; linked block (3,691,959 cells, 17 macros) +130 ps, +357 ps register to register, paths through the four synchronized reset nets left to layout | `make synth` |
+| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | commit b8d6aca: every unit meets it, worst +207 ps (`crs_regs`, an APB read of a counter with its pending increment); `crs_hdr_dec` with its 16 contexts linked +367 ps, `crs_hdr_ctx` alone +431 ps, `crs_chase` with its eight lanes linked +982 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, paths through the four synchronized reset nets left to layout | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
 (`make -C syn pnr-<unit>`), with every net routed, no DRC violation and no
@@ -301,14 +301,6 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   reset values) are not specified without contradiction, and no test pins
   them. The shipped builds and the reduced build as given are not affected
   by the first two.
-- The synthesis results (`make synth`) were not run again after the changes
-  of this release, which leave the shipped builds' behaviour as it was but
-  touch the RTL of `crs_regs`, `crs_bm`, `crs_chien_forney`, `crs_soft_queue`,
-  `crs_chase`, `crs_hdr_dec` and the top at their shipped parameters (the
-  size limits, narrower comparisons in the solver, a replay ring that stores
-  only the lane bits of its marks, and stages sized by parameters whose
-  defaults give the earlier sizes). Their rows of the synthesis results are
-  therefore those of the earlier RTL.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
