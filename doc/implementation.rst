@@ -387,7 +387,7 @@ The linked block meets the clock with +207 ps, the worst slack of
 ``crs_hdr_dec``, so no path between units is worse. The block's timing run
 leaves out the paths through the four synchronized reset nets (``syn/link_timing.tcl``).
 Each leaves ``crs_reset_sync`` as one net through one gate into thousands of
-pins (6,595 for the datapath reset), because every unit was mapped with its
+pins (6,595 for the datapath reset in an earlier run), because every unit was mapped with its
 reset as an ideal input port, and an earlier run of the block put the flop
 behind that gate at −33,482 ps. That figure is the delay of one unbuffered
 gate, not of a logic path, and layout buffers the net and checks it as
