@@ -1277,21 +1277,21 @@ cores), and peak memory is the largest of any step.
      - not reached (+667 after global routing, estimated)
      - +49.3 after global routing, estimated
      - not reached
-     - no, detailed routing not started for lack of memory
-     - 32 to global routing
-     - 1.0
+     - no, detailed routing resumed from global routing and stopped twice when the machine's free memory fell below 1.2 GB
+     - 32 to global routing, then 60 of stopped routing
+     - 1.0 to global routing
      - own flop
    * - ``crs_delay_buffer`` (small build's beat, six macros placed by script)
      - ``GF_M`` 8, ``BEAT_SYMS`` 16
      - 44522b6
      - 4,865
-     - not reached (16,782 after global routing)
-     - not reached (+854 after global routing, estimated)
-     - +19.3 after global routing, estimated
-     - not reached
-     - no, detailed routing not started for lack of memory
-     - 20 to global routing
-     - 1.1
+     - routed (16,782 after global routing)
+     - +948 / +1,305
+     - −4.8 / −20, 4 endpoints at WC and 55 at BC, all pins of the delay-line macros
+     - 0
+     - yes, detailed routing and sign-off resumed from global routing
+     - 20 to global routing, then 78
+     - 10.3
      - own flop
 
 The second attempt of ``crs_encoder`` fails hold at the BC corner on 104

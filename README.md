@@ -167,7 +167,7 @@ from Verilator's random initial state with seed 1, and
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
-| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it, worst +130 ps (`crs_regs`, an APB read of a counter with its pending increment); `crs_hdr_dec` with its 16 contexts linked +357 ps, `crs_hdr_ctx` alone +431 ps, `crs_chase` with its eight lanes linked +983 ps; linked block (3,691,959 cells, 17 macros) +130 ps, +357 ps register to register, paths through the four synchronized reset nets left to layout | `make synth` |
+| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, paths through the four synchronized reset nets left to layout; `crs_regs` and `crs_rx_front` again on their current RTL (commit 38e1afc): +236 ps (+432 ps register to register, 142,099 cells) and +1,375 ps (28,705 cells) | `make synth` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
 (`make -C syn pnr-<unit>`), with every net routed, no DRC violation and no
@@ -197,8 +197,8 @@ the RTL the run used:
 | `crs_hdr_ctx` | `BITS` 160 | 5ceca4d | 30,955 / not reached | not reached (+310 ps estimated after placement) | not reached | not reached | no | 82 min to the end of placement | 0.9 GB |
 | `crs_bm` (61-bit context, 2 threads) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | b8d6aca | 25,854 / 26,350 | +841 / +1,399 ps | +99 / +14 ps | 0 | yes | 171 min | 7.1 GB |
 | `crs_hdr_ctx` (80 bits a row) | `BITS` 80 | 7075dfc | 21,153 / not reached | not reached (+147 ps estimated after global routing) | +20.2 ps estimated after global routing | not reached (926 violations in the second optimization iteration) | no, detailed routing stopped three times, twice to keep memory for `crs_bm` and once for time | 23 min to global routing, then 34, 34 and 61 min of stopped routing | 8.0 GB (stopped routing) |
-| `crs_encoder` (third attempt, hold margin 50 ps) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 44522b6 | 27,427 / not reached | not reached (+667 ps estimated after global routing) | +49.3 ps estimated after global routing | not reached | no, detailed routing not started for lack of memory | 32 min to global routing | 1.0 GB |
-| `crs_delay_buffer` (small build's beat, six macros placed by script) | `GF_M` 8, `BEAT_SYMS` 16 | 44522b6 | 4,865 / not reached | not reached (+854 ps estimated after global routing) | +19.3 ps estimated after global routing | not reached | no, detailed routing not started for lack of memory | 20 min to global routing | 1.1 GB |
+| `crs_encoder` (third attempt, hold margin 50 ps) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 44522b6 | 27,427 / not reached | not reached (+667 ps estimated after global routing) | +49.3 ps estimated after global routing | not reached | no, detailed routing resumed from global routing and stopped twice after about an hour, when the free memory of the machine fell below 1.2 GB | 32 min to global routing, then 60 min of stopped routing | 1.0 GB to global routing |
+| `crs_delay_buffer` (small build's beat, six macros placed by script) | `GF_M` 8, `BEAT_SYMS` 16 | 44522b6 | 4,865 / routed | +948 / +1,305 ps | −4.8 / −20 ps, 4 endpoints at WC and 55 at BC, all pins of the delay-line macros | 0 | yes | 20 min to global routing, then 78 min of detailed routing and sign-off resumed from it | 10.3 GB |
 
 The rows marked with the earlier port constraints timed the ports against
 the clock port. Layout now times them against one of the unit's own
@@ -261,11 +261,16 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     in its second optimization iteration, with 926 violations left.
   - `crs_encoder` was laid out a third time with a 50 ps hold margin and
     reached global routing with +667 ps setup and +49.3 ps hold (estimated).
-    Its detailed routing has not been run, so whether the margin covers the
-    29 ps that its macro write pins lost in routing is not known.
-  - `crs_delay_buffer` at the small build's beat (six macros) reached global
-    routing with +854 ps setup and +19.3 ps hold (estimated), and its
-    detailed routing has not been run.
+    Its detailed routing, resumed from global routing beside that of
+    `crs_delay_buffer`, was stopped twice when the machine's free memory fell
+    below 1.2 GB, so whether the margin covers the 29 ps that its macro write
+    pins lost in routing is not known.
+  - `crs_delay_buffer` at the small build's beat (six macros) routed with no
+    DRC violation and setup +948 / +1,305 ps, but missed hold by −4.8 ps at WC
+    (4 endpoints) and −20 ps at BC (55 endpoints), every one a pin of a
+    delay-line macro, as in the encoder's second attempt. Detailed routing
+    held 10.3 GB on 2 threads. The same hold margin as the encoder's is the
+    next step.
   - Earlier misses after two attempts: `crs_encoder` (second attempt routed with no
     DRC violation and setup +719 / +1,234 ps, but hold −9.4 ps at BC on 104
     endpoints, every one a write-data pin of its delay-line macros, whose
@@ -339,15 +344,13 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   the five units meets 480 MHz when synthesized alone (`make -C syn units`,
   implementation document, section Erasure units), but none is linked into the
   block or laid out.
-- `make synth` was run again on commit b8d6aca, whose RTL predates this
-  release's register and front-end changes. Every unit and the linked block
-  meet 480 MHz at WC: worst `crs_regs` +207 ps (+395 ps register to
-  register), `crs_hdr_dec` +367 ps, the linked block (3,684,506 cells, 17
-  macros) +207 ps and +367 ps register to register. The rows of the
-  implementation document's Results table were not replaced with these
-  figures, and `crs_regs` and `crs_rx_front` were not synthesized again after
-  their changes in this release (the `LIMITS` register, the bank words and the
-  hold of an aborted header).
+- `make synth` was last run in full on commit b8d6aca, whose RTL predates the
+  `LIMITS` register, the bank-word rules and the hold of an aborted header.
+  Its figures are those of the implementation document's Results table.
+  `crs_regs` and `crs_rx_front` were synthesized again alone on their current
+  RTL (`make -C syn unit-crs_regs unit-crs_rx_front`, commit 38e1afc) and meet
+  480 MHz at WC with +236 ps and +1,375 ps, but the linked block has not been
+  timed again with them.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
