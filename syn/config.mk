@@ -267,8 +267,10 @@ export PLACE_DENSITY ?= 0.60
 # Hold is repaired on estimated parasitics before detailed routing, and the
 # extracted ones can take a few ps off a short path, so the repair overfixes.
 # The encoder's delay-line macros lost 29 ps of hold at BC between global
-# routing and the routed design, so that unit is repaired to 50 ps.
+# routing and the routed design, so that unit is repaired to 50 ps. The delay
+# buffer's macro pins lost up to 40 ps the same way at a 20 ps margin.
 PNR_HOLD_MARGIN_crs_encoder = 50
+PNR_HOLD_MARGIN_crs_delay_buffer = 50
 export HOLD_SLACK_MARGIN ?= $(or $(PNR_HOLD_MARGIN_$(DESIGN_NAME)),20)
 
 # Detailed routing holds most of a layout's memory, and every router thread
