@@ -1,27 +1,35 @@
 """Packed structs of crs_pkg as Python dictionaries, first field in the top bits."""
 
-CORR_MAX = 21
+CORR_MAX = 37
 QUEUE_DEPTH = 256
-DESC_W = 512
+DESC_W = 1024
 
-PROFILE = [("ilv", 2), ("tag", 8), ("hbank", 2), ("soft_en", 1), ("eta", 3), ("t", 5), ("k", 10), ("n", 10)]
+PROFILE = [("ers_max", 6), ("ilv", 2), ("tag", 8), ("hbank", 2), ("soft_en", 1), ("eta", 3), ("t", 5), ("k", 10), ("n", 10)]
 
 MARKS = [
-    ("row", 10), ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6), ("sop_kind", 1),
+    ("mark_err", 1), ("row", 10), ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6), ("sop_kind", 1),
     ("sop_prof", PROFILE), ("eop", 1), ("eop_idx", 6), ("eop_kind", 1), ("eop_overrun", 1),
     ("eop_entry", 8), ("eop_start_row", 10), ("eop_prof", PROFILE), ("abort", 1),
     ("abort_kind", 1), ("abort_tag", 8),
 ]
 
 ROW_SIDE = [
-    ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6), ("sop_kind", 1), ("sop_tag", 8),
+    ("mark_err", 1), ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6), ("sop_kind", 1), ("sop_tag", 8),
     ("sop_ilv", 2), ("eop", 1), ("eop_idx", 6), ("eop_overrun", 1), ("abort", 1),
 ]
 
 CORR = [("offset", 10), ("value", 10)]
 
+ERS_FLAGS = [("drop", 1), ("used", 1)]
+ERS_RUN = [("start", 10), ("len", 6)]
+ERS = [("rho", 6), ("runs", (ERS_RUN, 4))]
+HARD_CTX = [("prof", PROFILE), ("slot", 2), ("entry", 8), ("start_row", 10)]
+ERS_CTX = [("hard", HARD_CTX), ("flags", ERS_FLAGS), ("ers", ERS)]
+ERS_COUNT = [("entry", 8), ("run_cnt", 3), ("ers", ERS)]
+
 DESC = [
-    ("prof", PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("ncorr", 5),
+    ("prof", PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("ers", ERS_FLAGS),
+    ("ncorr", 6),
     ("corr", (CORR, CORR_MAX)),
 ]
 
@@ -74,7 +82,7 @@ def unpack(layout, word):
 def row_side(marks):
     """Delay-buffer sideband of a row from its front-end marks."""
     return {
-        "valid": marks.get("valid", 0), "sop": marks.get("sop", 0), "rej": marks.get("rej", 0),
+        "mark_err": marks.get("mark_err", 0), "valid": marks.get("valid", 0), "sop": marks.get("sop", 0), "rej": marks.get("rej", 0),
         "sop_idx": marks.get("sop_idx", 0), "sop_kind": marks.get("sop_kind", 0),
         "sop_tag": (marks.get("sop_prof") or {}).get("tag", 0),
         "sop_ilv": (marks.get("sop_prof") or {}).get("ilv", 0), "eop": marks.get("eop", 0),
@@ -83,7 +91,7 @@ def row_side(marks):
     }
 
 
-assert width(MARKS) == 139
-assert width(ROW_SIDE) == 29
-assert width(DESC) == 469
-assert width(MERGE) == 477
+assert width(MARKS) == 152
+assert width(ROW_SIDE) == 30
+assert width(DESC) == 798
+assert width(MERGE) == 806

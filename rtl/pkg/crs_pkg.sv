@@ -38,9 +38,10 @@ package crs_pkg;
   localparam int unsigned QUEUE_DEPTH = 256;
   localparam int unsigned QIDX_W = 8;
   localparam int unsigned ETA_MAX_ALL = 5;
-  localparam int unsigned CORR_MAX = T_MAX + ETA_MAX_ALL;
-  localparam int unsigned CORR_CNT_W = 5;
-  localparam int unsigned DESC_W = 512;
+  // a codeword with erasures can need 2t corrections plus its flips
+  localparam int unsigned CORR_MAX = PAR_MAX + ETA_MAX_ALL;
+  localparam int unsigned CORR_CNT_W = 6;
+  localparam int unsigned DESC_W = 1024;
 
   // header codes
   localparam int unsigned HDR_ROWS_MAX = 24;
@@ -81,20 +82,25 @@ package crs_pkg;
     HBANK_1    = 2'd2
   } crs_hbank_e;
 
-  // ilv sits above tag so that a profile with I = 1 keeps its value
+  localparam int unsigned ERS_MAX_W = 6;
+
+  // ilv sits above tag and ers_max above ilv, so that a profile with I = 1 and no erasures
+  // keeps its value
   typedef struct packed {
-    logic [ILV_W-1:0] ilv;
-    logic [TAG_W-1:0] tag;
-    crs_hbank_e       hbank;
-    logic             soft_en;
-    logic [ETA_W-1:0] eta;
-    logic [T_W-1:0]   t;
-    logic [N_W-1:0]   k;
-    logic [N_W-1:0]   n;
+    logic [ERS_MAX_W-1:0] ers_max;
+    logic [ILV_W-1:0]     ilv;
+    logic [TAG_W-1:0]     tag;
+    crs_hbank_e           hbank;
+    logic                 soft_en;
+    logic [ETA_W-1:0]     eta;
+    logic [T_W-1:0]       t;
+    logic [N_W-1:0]       k;
+    logic [N_W-1:0]       n;
   } crs_profile_t;
 
   // per-beat framing marks from the front end to every receive unit
   typedef struct packed {
+    logic              mark_err;
     logic [ROW_W-1:0]  row;
     logic              valid;
     logic              sop;
@@ -116,6 +122,7 @@ package crs_pkg;
 
   // delay-buffer sideband, one per row
   typedef struct packed {
+    logic             mark_err;
     logic             valid;
     logic             sop;
     logic             rej;
@@ -169,12 +176,27 @@ package crs_pkg;
     crs_ers_t       ers;
   } crs_ers_in_t;
 
-  // soft-queue descriptor word
+  // outcome of the use rule of a payload codeword's erasures
+  typedef struct packed {
+    logic drop;
+    logic used;
+  } crs_ers_flags_t;
+
+  // context of a payload codeword from the erasure queue on: the hard-path context, the use
+  // rule's outcome and the erasures, which are zero unless used
+  typedef struct packed {
+    crs_hard_ctx_t  hard;
+    crs_ers_flags_t flags;
+    crs_ers_t       ers;
+  } crs_ers_ctx_t;
+
+  // soft-queue descriptor word, only symbols that change listed in corr
   typedef struct packed {
     crs_profile_t             prof;
     logic                     fail;
     logic                     rescued;
     logic                     lowconf;
+    crs_ers_flags_t           ers;
     logic [CORR_CNT_W-1:0]    ncorr;
     crs_corr_t [CORR_MAX-1:0] corr;
   } crs_desc_t;
@@ -208,13 +230,14 @@ package crs_pkg;
   // header result, in the same queue word as crs_desc_t
   localparam int unsigned HDR_DESC_PAD_W = DESC_USED_W - $bits(
       crs_profile_t
-  ) - 3 - CNT_W - HDR_BITS_MAX;
+  ) - 5 - CNT_W - HDR_BITS_MAX;
 
   typedef struct packed {
     crs_profile_t              prof;
     logic                      fail;
     logic                      rescued;
     logic                      lowconf;
+    crs_ers_flags_t            ers;
     logic [HDR_DESC_PAD_W-1:0] pad;
     logic [CNT_W-1:0]          corr_cnt;
     logic [HDR_BITS_MAX-1:0]   mask;
@@ -231,6 +254,8 @@ package crs_pkg;
 
   // receive output tuser, also the counter event
   typedef struct packed {
+    logic                           mark_err;
+    crs_ers_flags_t [ILV_MAX-1:0]   eop_ers;
     crs_slot_status_t [ILV_MAX-2:0] eop_slot;
     logic [ILV_W-1:0]               abort_ilv;
     logic [ILV_W-1:0]               eop_ilv;
@@ -255,7 +280,17 @@ package crs_pkg;
     logic                           nodata;
   } crs_rx_tuser_t;
 
+  // burst marks of s_axis_rx_tuser, above the start strobe fields
   typedef struct packed {
+    logic [IDX_W-1:0] burst_end_idx;
+    logic             burst_end;
+    logic [IDX_W-1:0] burst_start_idx;
+    logic             burst_start;
+  } crs_burst_marks_t;
+
+  localparam int unsigned BURST_MARKS_W = $bits(crs_burst_marks_t);
+  typedef struct packed {
+    crs_burst_marks_t burst;
     crs_kind_e        kind;
     logic [IDX_W-1:0] sop_idx;
     logic             sop;
@@ -313,15 +348,6 @@ package crs_pkg;
   // key-equation stage of errors-and-erasures decoding, stages at the default folding
   localparam int unsigned KEY_EQ_LATENCY = CW_MIN_CYCLES + 1;
 
-  // burst marks of s_axis_rx_tuser, above the start strobe fields
-  typedef struct packed {
-    logic [IDX_W-1:0] burst_end_idx;
-    logic             burst_end;
-    logic [IDX_W-1:0] burst_start_idx;
-    logic             burst_start;
-  } crs_burst_marks_t;
-
-  localparam int unsigned BURST_MARKS_W = $bits(crs_burst_marks_t);
   localparam int unsigned BURST_MARKS_LATENCY = 1;
 
   // Marked symbols of a payload codeword before the use rule. Rho, the run lengths and the run

@@ -78,6 +78,7 @@ module crs_delay_buffer
   logic          in_odd;
 
   assign in_side = '{
+          mark_err: front_delay_marks_q.mark_err,
           valid: front_delay_marks_q.valid,
           sop: front_delay_marks_q.sop,
           rej: front_delay_marks_q.rej,

@@ -83,6 +83,7 @@ module crs_rsfec_top
   end
 
   localparam crs_profile_t ResetProfile = '{
+      ers_max: '0,
       ilv: '0,
       tag: TAG_W'(RESET_TAG),
       hbank: HBANK_NONE,
