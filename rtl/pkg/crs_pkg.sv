@@ -24,7 +24,7 @@ package crs_pkg;
   localparam int unsigned DELAY_CYCLES = 1024;
   localparam int unsigned CW_MIN_CYCLES = 11;
   localparam int unsigned CW_GAP_MAX = 8;
-  localparam int unsigned HARD_LATENCY = 168;
+  localparam int unsigned HARD_LATENCY = 216;
   localparam int unsigned SYN_LATENCY = 6;
   localparam int unsigned BM_LATENCY_MAX = 44;
 
