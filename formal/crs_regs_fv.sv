@@ -24,6 +24,7 @@ module crs_regs_fv
   localparam logic [APB_ADDR_W-1:0] AddrCommit = 14'h018;
   localparam int unsigned BeatSyms = 16;
   localparam crs_profile_t ResetProfile = '{
+      ers_max: '0,
       ilv: '0,
       tag: '0,
       hbank: HBANK_NONE,
@@ -37,6 +38,11 @@ module crs_regs_fv
   // depth rules of a commit
   function automatic logic depth_ok(input crs_profile_t prof);
     return (prof.ilv != '1) && ((BLK_W'(prof.n) << prof.ilv) <= BLK_W'(64 * BeatSyms));
+  endfunction
+
+  // erasures within the parity of a commit
+  function automatic logic ers_ok(input crs_profile_t prof);
+    return int'(prof.ers_max) <= 2 * int'(prof.t);
   endfunction
 
   logic rst_n;
@@ -139,7 +145,10 @@ module crs_regs_fv
       if (!boot_q && enc_prof != enc_prof_q) assert (enc_commit);
       if (!boot_q && front_commit) assert (depth_ok(front_prof));
       if (!boot_q && enc_commit) assert (depth_ok(enc_prof));
+      if (!boot_q && front_commit) assert (ers_ok(front_prof));
+      if (!boot_q && enc_commit) assert (ers_ok(enc_prof));
       if (dut.shadow_ok_q) assert (depth_ok(dut.shadow_q));
+      if (dut.shadow_ok_q) assert (ers_ok(dut.shadow_q));
       if (!first_q && dp_reset_q)
         assert (dut.status_rd[17:0] == {2'b00, enc_tag_q, front_prof_q.tag});
     end

@@ -21,6 +21,8 @@
 #define CRS_REG_CNT_FRAMING  0x044u
 #define CRS_REG_CNT_OVERRUN  0x048u
 #define CRS_REG_CNT_CLEAR    0x04Cu
+#define CRS_REG_CNT_ERS      0x050u
+#define CRS_REG_CNT_ERS_DROP 0x054u
 
 /* header code banks, reserved in this release */
 #define CRS_HBANK0_BASE      0x1000u
@@ -43,6 +45,8 @@
 #define CRS_BUILD_ETA_MAX_MASK   0x00007000u
 #define CRS_BUILD_PAR_MAX_SHIFT  16u
 #define CRS_BUILD_PAR_MAX_MASK   0x003F0000u
+#define CRS_BUILD_ERS_RUNS_SHIFT 24u
+#define CRS_BUILD_ERS_RUNS_MASK  0x07000000u
 
 /* LIMITS */
 #define CRS_LIMITS_ILV_LIMIT_SHIFT    0u
@@ -59,6 +63,8 @@
 #define CRS_PROF_NK_N_MASK       0x000003FFu
 #define CRS_PROF_NK_K_SHIFT      16u
 #define CRS_PROF_NK_K_MASK       0x03FF0000u
+#define CRS_PROF_NK_ERS_MAX_SHIFT 26u
+#define CRS_PROF_NK_ERS_MAX_MASK 0xFC000000u
 
 /* PROF_CTL */
 #define CRS_PROF_CTL_T_SHIFT     0u
@@ -102,18 +108,20 @@
 #define CRS_IRQ_TIMEOUT          0x00000002u
 #define CRS_IRQ_FRAMING          0x00000004u
 #define CRS_IRQ_OVERRUN          0x00000008u
-#define CRS_IRQ_ALL              0x0000000Fu
+#define CRS_IRQ_MARKER           0x00000010u
+#define CRS_IRQ_ALL              0x0000001Fu
 
-/* CNT_CLEAR, one bit per counter in address order */
-#define CRS_CNT_NUM              7u
+/* CNT_CLEAR, bit i for the counter at CNT_CW + 4 * i, bit 7 reserved */
+#define CRS_CNT_NUM              9u
 #define CRS_CNT_CLEAR_BIT(reg)   (1u << (((reg) - CRS_REG_CNT_CW) >> 2))
-#define CRS_CNT_CLEAR_ALL        0x0000007Fu
+#define CRS_CNT_CLEAR_ALL        0x0000037Fu
 
 /* profile limits */
 #define CRS_T_MAX                16u
 #define CRS_PAR_MAX              32u
 #define CRS_CW_MIN_CYCLES        11u
 #define CRS_BLOCK_MAX_BEATS      64u
+#define CRS_ERS_RUNS             4u
 
 struct crs_profile {
     uint16_t n;
@@ -124,6 +132,7 @@ struct crs_profile {
     uint8_t hbank;
     uint8_t tag;
     uint8_t ilv;
+    uint8_t ers_max;
 };
 
 /* register words of a shadow profile, written before COMMIT */
@@ -131,7 +140,8 @@ static inline void crs_profile_pack(const struct crs_profile *prof, uint32_t *pr
                                     uint32_t *prof_ctl)
 {
     *prof_nk = (((uint32_t)prof->n << CRS_PROF_NK_N_SHIFT) & CRS_PROF_NK_N_MASK) |
-               (((uint32_t)prof->k << CRS_PROF_NK_K_SHIFT) & CRS_PROF_NK_K_MASK);
+               (((uint32_t)prof->k << CRS_PROF_NK_K_SHIFT) & CRS_PROF_NK_K_MASK) |
+               (((uint32_t)prof->ers_max << CRS_PROF_NK_ERS_MAX_SHIFT) & CRS_PROF_NK_ERS_MAX_MASK);
     *prof_ctl = (((uint32_t)prof->t << CRS_PROF_CTL_T_SHIFT) & CRS_PROF_CTL_T_MASK) |
                 (((uint32_t)prof->eta << CRS_PROF_CTL_ETA_SHIFT) & CRS_PROF_CTL_ETA_MASK) |
                 (((uint32_t)(prof->soft_en != 0u) << CRS_PROF_CTL_SOFT_SHIFT) &

@@ -3,8 +3,9 @@
 module crs_regs_chk
   import crs_pkg::*;
 #(
-    parameter int unsigned CNT_NUM   = 7,
+    parameter int unsigned CNT_NUM   = 9,
     parameter int unsigned COUNT_W   = 32,
+    parameter int unsigned IRQ_NUM   = 5,
     parameter int unsigned BEAT_SYMS = 48,
     parameter int unsigned T_LIMIT   = T_MAX,
     parameter int unsigned ILV_LIMIT = ILV_MAX
@@ -33,8 +34,8 @@ module crs_regs_chk
     input logic                                       boot_done_q,
     input logic         [   CNT_NUM-1:0]              cnt_clear,
     input logic         [   CNT_NUM-1:0][COUNT_W-1:0] cnt_now,
-    input logic         [           3:0]              irq_status_q,
-    input logic         [           3:0]              irq_enable_q,
+    input logic         [   IRQ_NUM-1:0]              irq_status_q,
+    input logic         [   IRQ_NUM-1:0]              irq_enable_q,
     input logic         [APB_DATA_W-1:0]              status_rd
 );
 
@@ -171,10 +172,11 @@ module crs_regs_chk
       regs_enc_prof_q
   ));
 
-  // a build refuses what it cannot decode
+  // a build refuses what it cannot decode, and erasures beyond the parity
   function automatic logic limits_ok(input crs_profile_t prof);
     return (prof.t != '0) && (prof.t <= T_W'(T_LIMIT)) &&
-        (ilv_depth(prof.ilv) <= (ILV_MAX + 1)'(ILV_LIMIT));
+        (ilv_depth(prof.ilv) <= (ILV_MAX + 1)'(ILV_LIMIT)) &&
+        (int'(prof.ers_max) <= 2 * int'(prof.t));
   endfunction
 
   a_commit_over_limit_refused :
@@ -238,6 +240,7 @@ endmodule
 bind crs_regs crs_regs_chk #(
     .CNT_NUM  (CntNum),
     .COUNT_W  (CountW),
+    .IRQ_NUM  (IrqNum),
     .BEAT_SYMS(BEAT_SYMS),
     .T_LIMIT  (T_LIMIT),
     .ILV_LIMIT(ILV_LIMIT)

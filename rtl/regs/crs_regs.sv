@@ -11,6 +11,7 @@ module crs_regs
     parameter int unsigned T_LIMIT = T_MAX,
     parameter int unsigned ILV_LIMIT = ILV_MAX,
     parameter crs_profile_t RESET_PROFILE = '{
+        ers_max: '0,
         ilv: '0,
         tag: '0,
         hbank: HBANK_NONE,
@@ -84,6 +85,8 @@ module crs_regs
   localparam logic [APB_ADDR_W-1:0] AddrCntFraming = 14'h044;
   localparam logic [APB_ADDR_W-1:0] AddrCntOverrun = 14'h048;
   localparam logic [APB_ADDR_W-1:0] AddrCntClear = 14'h04C;
+  localparam logic [APB_ADDR_W-1:0] AddrCntErs = 14'h050;
+  localparam logic [APB_ADDR_W-1:0] AddrCntErsDrop = 14'h054;
 
   localparam logic [15:0] IdMagic = 16'hC5EC;
   localparam logic [1:0] ReadyWait = 2'd3;
@@ -102,6 +105,7 @@ module crs_regs
   localparam int unsigned ResetT = int'(RESET_PROFILE.t);
   localparam int unsigned ResetEta = int'(RESET_PROFILE.eta);
   localparam int unsigned ResetDepth = 1 << RESET_PROFILE.ilv;
+  localparam int unsigned ResetErsMax = int'(RESET_PROFILE.ers_max);
 
   if (ResetN < NMin) begin : g_reset_n_min
     $error("crs_regs: reset profile n is below 11*BEAT_SYMS");
@@ -123,6 +127,10 @@ module crs_regs
 
   if (ResetEta > ETA_MAX) begin : g_reset_eta
     $error("crs_regs: reset profile eta is above ETA_MAX");
+  end
+
+  if (ResetErsMax > 2 * ResetT) begin : g_reset_ers
+    $error("crs_regs: reset profile ers_max is above 2t");
   end
 
   if (RESET_PROFILE.ilv == IlvBad) begin : g_reset_ilv
@@ -149,7 +157,11 @@ module crs_regs
   localparam int unsigned CntFail = 4;
   localparam int unsigned CntFraming = 5;
   localparam int unsigned CntOverrun = 6;
-  localparam int unsigned CntNum = 7;
+  localparam int unsigned CntErs = 7;
+  localparam int unsigned CntErsDrop = 8;
+  localparam int unsigned CntNum = 9;
+  // clear bit 7 would name CNT_CLEAR itself and is reserved
+  localparam int unsigned CntLow = 7;
   localparam int unsigned CountW = APB_DATA_W;
   localparam int unsigned IncW = CNT_W + SLOT_W;
 
@@ -158,7 +170,8 @@ module crs_regs
   localparam int unsigned IrqTimeout = 1;
   localparam int unsigned IrqFraming = 2;
   localparam int unsigned IrqOverrun = 3;
-  localparam int unsigned IrqNum = 4;
+  localparam int unsigned IrqMarker = 4;
+  localparam int unsigned IrqNum = 5;
 
   // register layouts
   typedef struct packed {
@@ -168,7 +181,9 @@ module crs_regs
   } id_reg_t;
 
   typedef struct packed {
-    logic [9:0] pad_top;
+    logic [4:0] pad_top;
+    logic [2:0] ers_runs;
+    logic [1:0] pad_par;
     logic [5:0] par_max;
     logic       pad_eta;
     logic [2:0] eta_max;
@@ -187,10 +202,10 @@ module crs_regs
   } limits_reg_t;
 
   typedef struct packed {
-    logic [15-N_W:0] pad_k;
-    logic [N_W-1:0]  k;
-    logic [15-N_W:0] pad_n;
-    logic [N_W-1:0]  n;
+    logic [ERS_MAX_W-1:0] ers_max;
+    logic [N_W-1:0]       k;
+    logic [15-N_W:0]      pad_n;
+    logic [N_W-1:0]       n;
   } prof_nk_reg_t;
 
   typedef struct packed {
@@ -228,8 +243,10 @@ module crs_regs
   } irq_reg_t;
 
   typedef struct packed {
-    logic [APB_DATA_W-CntNum-1:0] pad;
-    logic [CntNum-1:0]            clear;
+    logic [APB_DATA_W-CntNum-2:0] pad;
+    logic [CntNum-CntLow-1:0]     clear_ers;
+    logic                         pad_self;
+    logic [CntLow-1:0]            clear_low;
   } clear_reg_t;
 
   function automatic logic [APB_DATA_W-1:0] byte_merge(input logic [APB_DATA_W-1:0] old_word,
@@ -253,7 +270,7 @@ module crs_regs
     return (prof.t != '0) && (prof.t <= T_W'(T_LIMIT)) && (parity == (N_W + 1)'({prof.t, 1'b0}))
         && (prof.n >= N_W'(NMin)) && (prof.n <= N_W'(N_MAX)) && (prof.eta <= ETA_W'(ETA_MAX))
         && (prof.ilv != IlvBad) && (depth <= (ILV_MAX + 1)'(ILV_LIMIT))
-        && (block <= BLK_W'(BlockMax));
+        && (block <= BLK_W'(BlockMax)) && (prof.ers_max <= ERS_MAX_W'({prof.t, 1'b0}));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_on CMPCONST
@@ -362,7 +379,7 @@ module crs_regs
   assign wr_cnt_clear = apb_wr && (apb_paddr == AddrCntClear);
 
   // shadow profile
-  assign prof_nk_rd = '{pad_k: '0, k: shadow_q.k, pad_n: '0, n: shadow_q.n};
+  assign prof_nk_rd = '{ers_max: shadow_q.ers_max, k: shadow_q.k, pad_n: '0, n: shadow_q.n};
   assign prof_ctl_rd = '{
           tag: shadow_q.tag,
           pad_ilv: '0,
@@ -384,6 +401,7 @@ module crs_regs
     if (wr_prof_nk) begin
       shadow_d.n = prof_nk_wr.n;
       shadow_d.k = prof_nk_wr.k;
+      shadow_d.ers_max = prof_nk_wr.ers_max;
     end
     if (wr_prof_ctl) begin
       shadow_d.ilv = prof_ctl_wr.ilv;
@@ -560,8 +578,12 @@ module crs_regs
   logic             [ILV_MAX-1:0]            evt_rescued;
   logic             [ILV_MAX-1:0]            evt_timeout;
   logic             [ILV_MAX-1:0]            evt_uncorr;
+  logic             [ILV_MAX-1:0]            evt_ers_used;
+  logic             [ILV_MAX-1:0]            evt_ers_drop;
+  logic                                      evt_payload;
 
   assign evt_eop = out_regs_evt_valid_q && out_regs_evt_q.eop;
+  assign evt_payload = out_regs_evt_q.eop_kind == KIND_PAYLOAD;
 
   always_comb begin
     evt_cw[0] = '{
@@ -576,11 +598,13 @@ module crs_regs
     end
     for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
       evt_live[slot] = evt_eop && ((ILV_MAX + 1)'(slot) < ilv_depth(out_regs_evt_q.eop_ilv));
-      evt_corr[slot] = (evt_live[slot] && (out_regs_evt_q.eop_kind == KIND_PAYLOAD) &&
-                        !evt_cw[slot].uncorr) ? evt_cw[slot].corr_cnt : '0;
+      evt_corr[slot] = (evt_live[slot] && evt_payload && !evt_cw[slot].uncorr) ?
+          evt_cw[slot].corr_cnt : '0;
       evt_rescued[slot] = evt_live[slot] && evt_cw[slot].rescued;
       evt_timeout[slot] = evt_live[slot] && evt_cw[slot].timeout;
       evt_uncorr[slot] = evt_live[slot] && evt_cw[slot].uncorr;
+      evt_ers_used[slot] = evt_live[slot] && evt_payload && out_regs_evt_q.eop_ers[slot].used;
+      evt_ers_drop[slot] = evt_live[slot] && evt_payload && out_regs_evt_q.eop_ers[slot].drop;
     end
   end
 
@@ -606,6 +630,8 @@ module crs_regs
     cnt_hit[CntFail] = |evt_uncorr;
     cnt_hit[CntFraming] = out_regs_evt_valid_q && (out_regs_evt_q.abort || out_regs_evt_q.rej);
     cnt_hit[CntOverrun] = evt_eop && out_regs_evt_q.overrun;
+    cnt_hit[CntErs] = |evt_ers_used;
+    cnt_hit[CntErsDrop] = |evt_ers_drop;
   end
 
   always_comb begin
@@ -621,10 +647,12 @@ module crs_regs
     end
     cnt_inc[CntFraming] = cnt_inc[CntFraming] + IncW'(out_regs_evt_valid_q && out_regs_evt_q.rej);
     cnt_inc[CntOverrun] = IncW'(evt_eop && out_regs_evt_q.overrun);
+    cnt_inc[CntErs] = flag_count(evt_ers_used);
+    cnt_inc[CntErsDrop] = flag_count(evt_ers_drop);
   end
 
   assign clear_wr  = clear_reg_t'(apb_pwdata & apb_wr_mask);
-  assign cnt_clear = wr_cnt_clear ? clear_wr.clear : '0;
+  assign cnt_clear = wr_cnt_clear ? {clear_wr.clear_ers, clear_wr.clear_low} : '0;
 
   // saturating counters
   // The increments of a beat are registered and added a cycle later, because the
@@ -663,6 +691,7 @@ module crs_regs
   assign irq_set[IrqTimeout] = |evt_timeout;
   assign irq_set[IrqFraming] = cnt_hit[CntFraming];
   assign irq_set[IrqOverrun] = cnt_hit[CntOverrun];
+  assign irq_set[IrqMarker] = out_regs_evt_valid_q && out_regs_evt_q.mark_err;
 
   assign irq_wr = irq_reg_t'(apb_pwdata & apb_wr_mask);
   assign irq_clear = wr_irq_status ? irq_wr.bits : '0;
@@ -702,6 +731,8 @@ module crs_regs
   assign id_rd = '{magic: IdMagic, sym_bits: 8'(GF_M), beat_syms: 8'(BEAT_SYMS)};
   assign build_rd = '{
           pad_top: '0,
+          ers_runs: 3'(ERS_RUNS),
+          pad_par: '0,
           par_max: 6'(2 * T_LIMIT),
           pad_eta: 1'b0,
           eta_max: 3'(ETA_MAX),
@@ -747,6 +778,8 @@ module crs_regs
       AddrCntFraming: rd_data = cnt_now[CntFraming];
       AddrCntOverrun: rd_data = cnt_now[CntOverrun];
       AddrCntClear: rd_data = '0;
+      AddrCntErs: rd_data = cnt_now[CntErs];
+      AddrCntErsDrop: rd_data = cnt_now[CntErsDrop];
       default: begin
         if (hbank_sel[0] || hbank_sel[1]) begin
           rd_data     = hbank_sel[1] ? hbank_rdata[1] : hbank_rdata[0];

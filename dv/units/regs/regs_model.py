@@ -20,15 +20,26 @@ CNT_FAIL = 0x040
 CNT_FRAMING = 0x044
 CNT_OVERRUN = 0x048
 CNT_CLEAR = 0x04C
+CNT_ERS = 0x050
+CNT_ERS_DROP = 0x054
 
 # pready rises this many edges after the first one out of reset
 READY_WAIT = 3
 
-COUNTERS = [CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN]
+COUNTERS = [CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN,
+            CNT_ERS, CNT_ERS_DROP]
 MAPPED = ([ID, BUILD, LIMITS, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE] + COUNTERS
           + [CNT_CLEAR])
 RO = [ID, BUILD, LIMITS, STATUS] + COUNTERS
 WO = [COMMIT, CNT_CLEAR]
+
+
+def clear_bit(addr):
+    """CNT_CLEAR bit of the counter at addr."""
+    return (addr - CNT_CW) >> 2
+
+
+CNT_CLEAR_ALL = sum(1 << clear_bit(addr) for addr in COUNTERS)
 
 
 def hbank_mapped(addr):
@@ -43,15 +54,17 @@ def hbank_mapped(addr):
 
 # writable bits of the RW registers
 RW_MASK = {
-    PROF_NK: 0x03FF03FF,
+    PROF_NK: 0xFFFF03FF,
     PROF_CTL: 0xFF33171F,
-    IRQ_ENABLE: 0x0000000F,
+    IRQ_ENABLE: 0x0000001F,
 }
 
 IRQ_UNCORR = 0
 IRQ_TIMEOUT = 1
 IRQ_FRAMING = 2
 IRQ_OVERRUN = 3
+IRQ_MARKER = 4
+IRQ_ALL = 0x1F
 
 COUNT_MAX = (1 << 32) - 1
 ID_MAGIC = 0xC5EC
@@ -59,6 +72,7 @@ T_MAX = 16
 CW_MIN_CYCLES = 11
 BLOCK_MAX_BEATS = 64
 ILV_MAX = 4
+ERS_RUNS = 4
 
 LARGE = dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023, ETA_MAX=5)
 SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4)
@@ -91,13 +105,14 @@ class Profile:
     hbank: int = 0
     tag: int = 0
     ilv: int = 0
+    ers_max: int = 0
 
     @property
     def depth(self):
         return 1 << self.ilv
 
     def nk_word(self):
-        return (self.n & 0x3FF) | ((self.k & 0x3FF) << 16)
+        return (self.n & 0x3FF) | ((self.k & 0x3FF) << 16) | ((self.ers_max & 0x3F) << 26)
 
     def ctl_word(self):
         return ((self.t & 0x1F) | ((self.eta & 0x7) << 8) | ((self.soft_en & 1) << 12)
@@ -107,21 +122,24 @@ class Profile:
         """Value of the crs_profile_t struct, n in the low bits."""
         return (self.n | (self.k << 10) | (self.t << 20) | (self.eta << 25)
                 | (self.soft_en << 28) | (self.hbank << 29) | (self.tag << 31)
-                | (self.ilv << 39))
+                | (self.ilv << 39) | (self.ers_max << 41))
 
     @staticmethod
     def from_words(nk, ctl):
         return Profile(n=nk & 0x3FF, k=(nk >> 16) & 0x3FF, t=ctl & 0x1F, eta=(ctl >> 8) & 7,
                        soft_en=(ctl >> 12) & 1, hbank=(ctl >> 16) & 3, tag=(ctl >> 24) & 0xFF,
-                       ilv=(ctl >> 20) & 3)
+                       ilv=(ctl >> 20) & 3, ers_max=(nk >> 26) & 0x3F)
 
     @staticmethod
     def from_packed(value):
         return Profile(n=value & 0x3FF, k=(value >> 10) & 0x3FF, t=(value >> 20) & 0x1F,
                        eta=(value >> 25) & 7, soft_en=(value >> 28) & 1,
                        hbank=(value >> 29) & 3, tag=(value >> 31) & 0xFF,
-                       ilv=(value >> 39) & 3)
+                       ilv=(value >> 39) & 3, ers_max=(value >> 41) & 0x3F)
 
+
+# width of the crs_profile_t parameter
+PROFILE_W = 47
 
 RESET_PROFILES = {
     "large": Profile(n=544, k=514, t=15, tag=0xA5),
@@ -136,7 +154,8 @@ def profile_ok(prof, build):
             and CW_MIN_CYCLES * build["BEAT_SYMS"] <= prof.n <= build["N_MAX"]
             and prof.eta <= build["ETA_MAX"] and prof.hbank == 0
             and prof.ilv != 3 and prof.depth <= limit(build, "ILV_LIMIT")
-            and prof.n << prof.ilv <= BLOCK_MAX_BEATS * build["BEAT_SYMS"])
+            and prof.n << prof.ilv <= BLOCK_MAX_BEATS * build["BEAT_SYMS"]
+            and prof.ers_max <= 2 * prof.t)
 
 
 def strobe_mask(strb):
@@ -157,7 +176,10 @@ SLOT_FIELDS = [("corr_cnt", 0, 9), ("uncorr", 9, 1), ("rescued", 10, 1), ("timeo
                ("lowconf", 12, 1)]
 SLOT_LOW = 62
 SLOT_W = 13
-TUSER_W = SLOT_LOW + (ILV_MAX - 1) * SLOT_W
+# erasure flags of codewords 0 to 3, {drop, used} each, and the marker error above them
+ERS_LOW = SLOT_LOW + (ILV_MAX - 1) * SLOT_W
+MARK_ERR = ERS_LOW + 2 * ILV_MAX
+TUSER_W = MARK_ERR + 1
 
 
 def tuser_pack(fields):
@@ -172,6 +194,9 @@ def tuser_pack(fields):
             field = slot.get(name, 0)
             assert 0 <= field < (1 << width), name
             value |= field << (SLOT_LOW + SLOT_W * index + low)
+    for index, (used, drop) in enumerate(fields.get("ers", [])):
+        value |= (used | drop << 1) << (ERS_LOW + 2 * index)
+    value |= fields.get("mark_err", 0) << MARK_ERR
     return value
 
 
@@ -181,6 +206,9 @@ def tuser_unpack(value):
         {name: (value >> (SLOT_LOW + SLOT_W * index + low)) & ((1 << width) - 1)
          for name, low, width in SLOT_FIELDS}
         for index in range(ILV_MAX - 1)]
+    fields["ers"] = [((value >> (ERS_LOW + 2 * index)) & 1, (value >> (ERS_LOW + 2 * index + 1)) & 1)
+                     for index in range(ILV_MAX)]
+    fields["mark_err"] = (value >> MARK_ERR) & 1
     return fields
 
 
@@ -197,6 +225,8 @@ def event_increments(valid, evt):
         inc[0] = depth
         if evt["eop_kind"] == 0:
             inc[1] = sum(cw["corr_cnt"] for cw in codewords if not cw["uncorr"])
+            inc[7] = sum(used for used, _ in evt["ers"][:depth])
+            inc[8] = sum(drop for _, drop in evt["ers"][:depth])
         inc[2] = sum(cw["rescued"] for cw in codewords)
         inc[3] = sum(cw["timeout"] for cw in codewords)
         inc[4] = sum(cw["uncorr"] for cw in codewords)
@@ -207,6 +237,7 @@ def event_increments(valid, evt):
     inc[5] = (evt["abort"] << evt["abort_ilv"] if evt["abort"] else 0) + evt["rej"]
     if evt["abort"] or evt["rej"]:
         irq |= 1 << IRQ_FRAMING
+    irq |= evt["mark_err"] << IRQ_MARKER
     return inc, irq
 
 
@@ -278,7 +309,8 @@ class RegsModel:
         if addr == ID:
             return (ID_MAGIC << 16) | (b["GF_M"] << 8) | b["BEAT_SYMS"]
         if addr == BUILD:
-            return b["N_MAX"] | (b["ETA_MAX"] << 12) | (2 * limit(b, "T_LIMIT") << 16)
+            return (b["N_MAX"] | (b["ETA_MAX"] << 12) | (2 * limit(b, "T_LIMIT") << 16)
+                    | (ERS_RUNS << 24))
         if addr == LIMITS:
             return limits_word(b)
         if addr == PROF_NK:
@@ -335,11 +367,11 @@ class RegsModel:
                         err = 1
                         self.cover["commit_refused"] += 1
                 elif s.paddr == IRQ_STATUS:
-                    irq_clear = wdata & 0xF
+                    irq_clear = wdata & IRQ_ALL
                 elif s.paddr == IRQ_ENABLE:
-                    irq_enable = ((self.irq_enable & ~mask) | wdata) & 0xF
+                    irq_enable = ((self.irq_enable & ~mask) | wdata) & IRQ_ALL
                 elif s.paddr == CNT_CLEAR:
-                    cnt_clear = wdata & 0x7F
+                    cnt_clear = wdata & CNT_CLEAR_ALL
 
         expect = Expect(
             pready=self.pready, access=access, pslverr=err,
@@ -353,7 +385,7 @@ class RegsModel:
 
         # coverage of requests that meet
         for i, amount in enumerate(inc):
-            if amount and (cnt_clear >> i) & 1:
+            if amount and (cnt_clear >> clear_bit(COUNTERS[i])) & 1:
                 self.cover["clear_evt"] += 1
             if amount and access and not s.pwrite and s.paddr == COUNTERS[i]:
                 self.cover["read_evt"] += 1
@@ -368,7 +400,7 @@ class RegsModel:
                 self.ready_wait += 1
             self.shadow = shadow
             for i, amount in enumerate(inc):
-                if (cnt_clear >> i) & 1:
+                if (cnt_clear >> clear_bit(COUNTERS[i])) & 1:
                     self.cnt[i] = amount
                 else:
                     if self.cnt[i] + amount > COUNT_MAX:

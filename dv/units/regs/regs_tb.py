@@ -94,6 +94,7 @@ class Bench:
             fields.update(nodata=1, abort=1, abort_kind=kind, abort_tag=rng.getrandbits(8),
                           abort_ilv=0 if kind else rng.randrange(3))
             return fields
+        fields["mark_err"] = int(rng.random() < 0.1)
         start = rng.random()
         if start < 0.3:
             fields.update(sop=1, sop_idx=rng.randrange(self.build["BEAT_SYMS"]),
@@ -118,7 +119,21 @@ class Bench:
                 junk = rng.random() < 0.1
                 slots.append(self.random_status(kind) if junk else {})
             fields["slots"] = slots
+            fields["ers"] = [self.random_ers() if kind == 0 and index < 1 << ilv else
+                             self.junk_ers() for index in range(rm.ILV_MAX)]
+        else:
+            # erasure flags without an end must not count
+            fields["ers"] = [self.junk_ers() for _ in range(rm.ILV_MAX)]
         return fields
+
+    def random_ers(self):
+        """(used, drop) of one payload codeword."""
+        return self.rng.choice([(0, 0), (0, 0), (1, 0), (0, 1)])
+
+    def junk_ers(self):
+        if self.rng.random() < 0.1:
+            return (self.rng.getrandbits(1), self.rng.getrandbits(1))
+        return (0, 0)
 
     def random_status(self, kind):
         rng = self.rng
@@ -236,7 +251,8 @@ async def reset_values(dut):
     limit = {name: rm.limit(b, name) for name in rm.LIMIT_DEFAULTS}
     expect = {
         rm.ID: 0xC5EC0000 | (b["GF_M"] << 8) | b["BEAT_SYMS"],
-        rm.BUILD: b["N_MAX"] | (b["ETA_MAX"] << 12) | (2 * limit["T_LIMIT"] << 16),
+        rm.BUILD: (b["N_MAX"] | (b["ETA_MAX"] << 12) | (2 * limit["T_LIMIT"] << 16)
+                   | (rm.ERS_RUNS << 24)),
         rm.LIMITS: (limit["ILV_LIMIT"] | limit["HDR_SEQS"] << 8 | limit["HDR_ROWS"] << 16
                     | limit["HDR_BITS"] << 23),
         rm.PROF_NK: prof.n | (prof.k << 16),
@@ -298,18 +314,20 @@ async def access_types(dut):
         (rm.IRQ_FRAMING, dict(abort=1)),
         (rm.IRQ_FRAMING, dict(rej=1, sop_idx=63)),
         (rm.IRQ_OVERRUN, dict(eop=1, eop_kind=1, overrun=1)),
+        (rm.IRQ_MARKER, dict(mark_err=1)),
+        (rm.IRQ_MARKER, dict(mark_err=1, sop=1, eop=1, eop_ilv=2)),
     ]
-    await tb.write(rm.IRQ_ENABLE, 0xF)
+    await tb.write(rm.IRQ_ENABLE, rm.IRQ_ALL)
     for bit, fields in sources:
         tb.evt_queue.append((1, fields))
         await tb.idle(3)
         assert await tb.read(rm.IRQ_STATUS) == 1 << bit
         assert await tb.irq() == 1
-        await tb.write(rm.IRQ_STATUS, 0xF ^ (1 << bit))
+        await tb.write(rm.IRQ_STATUS, rm.IRQ_ALL ^ (1 << bit))
         assert await tb.read(rm.IRQ_STATUS) == 1 << bit
-        await tb.write(rm.IRQ_ENABLE, 0xF ^ (1 << bit))
+        await tb.write(rm.IRQ_ENABLE, rm.IRQ_ALL ^ (1 << bit))
         assert await tb.irq() == 0
-        await tb.write(rm.IRQ_ENABLE, 0xF)
+        await tb.write(rm.IRQ_ENABLE, rm.IRQ_ALL)
         assert await tb.irq() == 1
         await tb.write(rm.IRQ_STATUS, 1 << bit)
         assert await tb.read(rm.IRQ_STATUS) == 0
@@ -329,18 +347,24 @@ async def byte_strobes(dut):
             lanes = rm.strobe_mask(strb)
             assert await tb.read(addr) == ((before & ~lanes) | (value & lanes)) & mask
 
-    # byte 0 off: no commit, no clear, no W1C
-    tb.evt_queue.append((1, dict(eop=1, uncorr=1, abort=1)))
+    # byte 0 off: no commit, no clear, no W1C, but the erasure counters clear from byte 1
+    tb.evt_queue.append((1, dict(eop=1, eop_ilv=1, uncorr=1, abort=1, mark_err=1,
+                                 ers=[(1, 0), (0, 1)])))
     await tb.idle(3)
     mark = tb.mark()
     await tb.write(rm.COMMIT, 0x3, strb=0xE)
-    await tb.write(rm.CNT_CLEAR, 0x7F, strb=0xE)
-    await tb.write(rm.IRQ_STATUS, 0xF, strb=0xE)
+    await tb.write(rm.CNT_CLEAR, rm.CNT_CLEAR_ALL, strb=0xC)
+    await tb.write(rm.IRQ_STATUS, rm.IRQ_ALL, strb=0xE)
     assert not tb.pulses(mark, "front_commit") and not tb.pulses(mark, "enc_commit")
-    assert await tb.read(rm.CNT_CW) == 1
-    assert await tb.read(rm.IRQ_STATUS) == (1 << rm.IRQ_UNCORR) | (1 << rm.IRQ_FRAMING)
-    await tb.write(rm.CNT_CLEAR, 0x7F, strb=0x1)
-    await tb.write(rm.IRQ_STATUS, 0xF, strb=0x1)
+    assert await tb.read(rm.CNT_CW) == 2
+    assert await tb.read(rm.CNT_ERS) == 1 and await tb.read(rm.CNT_ERS_DROP) == 1
+    assert await tb.read(rm.IRQ_STATUS) == ((1 << rm.IRQ_UNCORR) | (1 << rm.IRQ_FRAMING)
+                                            | (1 << rm.IRQ_MARKER))
+    await tb.write(rm.CNT_CLEAR, rm.CNT_CLEAR_ALL, strb=0x2)
+    assert await tb.read(rm.CNT_CW) == 2
+    assert await tb.read(rm.CNT_ERS) == 0 and await tb.read(rm.CNT_ERS_DROP) == 0
+    await tb.write(rm.CNT_CLEAR, rm.CNT_CLEAR_ALL, strb=0x1)
+    await tb.write(rm.IRQ_STATUS, rm.IRQ_ALL, strb=0x1)
     assert await tb.read(rm.CNT_CW) == 0
     assert await tb.read(rm.IRQ_STATUS) == 0
 
@@ -351,8 +375,8 @@ async def unmapped_addresses(dut):
     tb = await Bench.create(dut)
     rng = tb.rng
     tb.evt_mode = "random"
-    addrs = [0x001, 0x002, 0x003, 0x00C, 0x012, 0x028, 0x02C, 0x031, 0x050, 0x054,
-             0x0FC, 0x100, 0x800, 0xFFC, 0x1030, 0x1002, 0x1600, 0x1818, 0x1FFC, 0x1FFF,
+    addrs = [0x001, 0x002, 0x003, 0x00C, 0x012, 0x028, 0x02C, 0x031, 0x052, 0x056, 0x058,
+             0x05C, 0x0FC, 0x100, 0x800, 0xFFC, 0x1030, 0x1002, 0x1600, 0x1818, 0x1FFC, 0x1FFF,
              0x2030, 0x2838, 0x2ABC, 0x2FFC, 0x3000, 0x3010, 0x3FFC, 0x3FFF]
     while len(addrs) < 60:
         addr = rng.randrange(1 << 14)
@@ -409,6 +433,15 @@ def rule_cases(build):
         # n << 3 wraps to 128 in a 12-bit block length on the large build
         ("ilv = 3, n = 11W", p(n=n_min, k=n_min - 16, t=8, ilv=3), False),
         ("ilv = 3, n = N_MAX", p(n=n_max, k=n_max - 32, t=16, ilv=3), False),
+        ("ers_max = 1, t = 1", p(n=n_min, k=n_min - 2, t=1, ers_max=1), True),
+        ("ers_max = 2t, t = 1", p(n=n_min, k=n_min - 2, t=1, ers_max=2), True),
+        ("ers_max = 2t + 1, t = 1", p(n=n_min, k=n_min - 2, t=1, ers_max=3), False),
+        ("ers_max = 2t, t = 8", p(n=n_min, k=n_min - 16, t=8, ers_max=16), True),
+        ("ers_max = 2t + 1, t = 8", p(n=n_min, k=n_min - 16, t=8, ers_max=17), False),
+        ("ers_max = 2t, t = 16", p(n=n_max, k=n_max - 32, t=16, ers_max=32, ilv=1), True),
+        ("ers_max = 2t + 1, t = 16", p(n=n_max, k=n_max - 32, t=16, ers_max=33), False),
+        ("ers_max = 63, t = 16", p(n=n_max, k=n_max - 32, t=16, ers_max=63), False),
+        ("ers_max = 0, t = 0", p(n=n_min, k=n_min, t=0, ers_max=0), False),
     ]
     block_max = rm.BLOCK_MAX_BEATS * w
     for ilv in (1, 2):
@@ -474,7 +507,8 @@ async def commit_timing(dut):
         ilv = rng.choice([ilv for ilv in range(3)
                           if n << ilv <= rm.BLOCK_MAX_BEATS * w])
         return rm.Profile(n=n, k=n - 2 * t, t=t, eta=rng.randint(0, tb.build["ETA_MAX"]),
-                          soft_en=rng.getrandbits(1), tag=rng.getrandbits(8), ilv=ilv)
+                          soft_en=rng.getrandbits(1), tag=rng.getrandbits(8), ilv=ilv,
+                          ers_max=rng.randint(0, 2 * t))
 
     for _ in range(20):
         first = random_profile()
@@ -517,7 +551,8 @@ async def presetn_mid_traffic(dut):
         # same t as the reset profile, so any mix of old and new words stays valid
         n = rng.randint(11 * w, tb.build["N_MAX"])
         return rm.Profile(n=n, k=n - 2 * reset_t, t=reset_t,
-                          eta=rng.randint(0, tb.build["ETA_MAX"]), tag=rng.getrandbits(8))
+                          eta=rng.randint(0, tb.build["ETA_MAX"]), tag=rng.getrandbits(8),
+                          ers_max=rng.randint(0, 2 * reset_t))
 
     def queue_random_op():
         choice = rng.random()
@@ -532,11 +567,11 @@ async def presetn_mid_traffic(dut):
         elif choice < 0.7:
             tb.apb.write_nowait(rm.COMMIT, rng.randint(1, 3))
         elif choice < 0.8:
-            tb.apb.write_nowait(rm.CNT_CLEAR, rng.getrandbits(7))
+            tb.apb.write_nowait(rm.CNT_CLEAR, rng.getrandbits(10))
         elif choice < 0.9:
-            tb.apb.write_nowait(rm.IRQ_ENABLE, rng.getrandbits(4))
+            tb.apb.write_nowait(rm.IRQ_ENABLE, rng.getrandbits(5))
         else:
-            tb.apb.write_nowait(rm.IRQ_STATUS, rng.getrandbits(4))
+            tb.apb.write_nowait(rm.IRQ_STATUS, rng.getrandbits(5))
 
     async def traffic(stop):
         while not stop[0]:
@@ -669,11 +704,11 @@ async def counters_random(dut):
         elif choice < 0.55:
             await tb.read(rm.IRQ_STATUS)
         elif choice < 0.75:
-            await tb.write(rm.CNT_CLEAR, rng.getrandbits(7), strb=rng.choice([0xF, 0x1, 0xE]))
+            await tb.write(rm.CNT_CLEAR, rng.getrandbits(10), strb=rng.choice([0xF, 0x1, 0xE]))
         elif choice < 0.9:
-            await tb.write(rm.IRQ_STATUS, rng.getrandbits(4), strb=rng.choice([0xF, 0x1]))
+            await tb.write(rm.IRQ_STATUS, rng.getrandbits(5), strb=rng.choice([0xF, 0x1]))
         else:
-            await tb.write(rm.IRQ_ENABLE, rng.getrandbits(4), strb=rng.choice([0xF, 0x1, 0x2]))
+            await tb.write(rm.IRQ_ENABLE, rng.getrandbits(5), strb=rng.choice([0xF, 0x1, 0x2]))
         if rng.random() < 0.05:
             await tb.idle(rng.randint(1, 20))
     cover = tb.model.cover
@@ -688,14 +723,15 @@ async def counter_saturation(dut):
     tb = await Bench.create(dut)
     await tb.idle(2)
     start = [rm.COUNT_MAX - 2, rm.COUNT_MAX - 600, rm.COUNT_MAX - 1, rm.COUNT_MAX - 1,
-             rm.COUNT_MAX - 2, rm.COUNT_MAX - 3, rm.COUNT_MAX]
+             rm.COUNT_MAX - 2, rm.COUNT_MAX - 3, rm.COUNT_MAX, rm.COUNT_MAX - 5, rm.COUNT_MAX - 1]
     await RisingEdge(dut.clk)
     dut.cnt_q.value = sum(value << (32 * i) for i, value in enumerate(start))
     tb.model.cnt = list(start)
     await tb.idle(2)
     for addr, value in zip(rm.COUNTERS, start):
         assert await tb.read(addr) == value
-    beat = dict(eop=1, corr_cnt=511, rescued=1, timeout=1, abort=1, rej=1)
+    beat = dict(eop=1, eop_ilv=2, corr_cnt=511, rescued=1, timeout=1, abort=1, rej=1,
+                ers=[(1, 0), (1, 0), (0, 1), (1, 0)])
     fail = dict(eop=1, eop_kind=1, uncorr=1, corr_cnt=100, overrun=1)
     tb.evt_queue.extend([(1, beat), (1, beat), (1, fail), (1, beat), (1, fail)])
     await tb.idle(8)
@@ -705,40 +741,43 @@ async def counter_saturation(dut):
     # clear meeting an event at saturation
     tb.evt_queue.extend([(1, beat)] * 6)
     cover = tb.model.cover["clear_evt"]
-    await tb.write(rm.CNT_CLEAR, 0x7F)
+    await tb.write(rm.CNT_CLEAR, rm.CNT_CLEAR_ALL)
     tb.evt_queue.clear()
     await tb.idle(2)
     assert tb.model.cover["clear_evt"] > cover
-    assert await tb.read(rm.CNT_CW) < 6
+    assert await tb.read(rm.CNT_CW) < 6 * 4
 
 
 @cocotb.test()
 async def interleaved_counters(dut):
     """Blocks of two and four codewords add one event per codeword at their end beat."""
     tb = await Bench.create(dut)
-    await tb.write(rm.IRQ_ENABLE, 0xF)
+    await tb.write(rm.IRQ_ENABLE, rm.IRQ_ALL)
 
     def status(corr=0, uncorr=0, rescued=0, timeout=0):
         return dict(corr_cnt=corr, uncorr=uncorr, rescued=rescued, timeout=timeout)
 
     # 4-way block: 3 + 511 + 0 corrected, one failure with a stale count, one rescue, one timeout
+    # erasures used by codewords 0 and 2 and dropped by codeword 3
     four = dict(eop=1, eop_ilv=2, eop_tag=0x44, slots=[
         status(corr=511, rescued=1), status(corr=9, uncorr=1), status(timeout=1)],
-        **status(corr=3))
-    # 2-way block, codeword 1 fails
-    two = dict(eop=1, eop_ilv=1, slots=[status(uncorr=1)], **status(corr=7, rescued=1))
-    # abort of a 4-way block with a rejected strobe, and a header end in the same beat
+        ers=[(1, 0), (0, 0), (1, 0), (0, 1)], **status(corr=3))
+    # 2-way block, codeword 1 fails after dropping its erasures, flags of codewords 2 and 3 unused
+    two = dict(eop=1, eop_ilv=1, slots=[status(uncorr=1)], ers=[(1, 0), (0, 1), (1, 1), (1, 1)],
+               **status(corr=7, rescued=1))
+    # abort of a 4-way block with a rejected strobe, a header end and a marker error in the same
+    # beat, the header's erasure flags not counted
     framing = dict(abort=1, abort_ilv=2, rej=1, sop_idx=63, eop=1, eop_kind=1, corr_cnt=5,
-                   overrun=1)
+                   overrun=1, mark_err=1, ers=[(1, 1)])
     for fields in (four, two, framing):
         tb.evt_queue.append((1, fields))
     await tb.idle(4)
     got = [await tb.read(addr) for addr in rm.COUNTERS]
-    assert got == [4 + 2 + 1, 3 + 511 + 7, 2, 1, 2, 5, 1], got
-    assert await tb.read(rm.IRQ_STATUS) == 0xF
+    assert got == [4 + 2 + 1, 3 + 511 + 7, 2, 1, 2, 5, 1, 3, 2], got
+    assert await tb.read(rm.IRQ_STATUS) == rm.IRQ_ALL
 
     # a timeout or failure in codeword 3 alone raises its interrupt
-    await tb.write(rm.IRQ_STATUS, 0xF)
+    await tb.write(rm.IRQ_STATUS, rm.IRQ_ALL)
     tb.evt_queue.append((1, dict(eop=1, eop_ilv=2, slots=[{}, {}, status(timeout=1)])))
     tb.evt_queue.append((1, dict(eop=1, eop_ilv=2, slots=[{}, {}, status(uncorr=1)])))
     await tb.idle(4)
@@ -748,9 +787,132 @@ async def interleaved_counters(dut):
     cover = dict(tb.model.cover)
     for lead in range(4):
         tb.evt_queue.extend([(0, None)] * lead + [(1, four)])
-        await tb.write(rm.CNT_CLEAR, 0x7F)
+        await tb.write(rm.CNT_CLEAR, rm.CNT_CLEAR_ALL)
         tb.evt_queue.extend([(0, None)] * lead + [(1, four)])
         await tb.read(rm.CNT_CORR)
         await tb.idle(2)
     assert tb.model.cover["clear_evt"] > cover["clear_evt"]
     assert tb.model.cover["read_evt"] > cover["read_evt"]
+
+
+@cocotb.test()
+async def ers_max_field(dut):
+    """ers_max in PROF_NK: every write taken, read back and committed, a commit above 2t refused."""
+    tb = await Bench.create(dut)
+    rng = tb.rng
+    w = tb.build["BEAT_SYMS"]
+    n = 11 * w
+
+    # no value of the field makes a PROF_NK write fail, whatever the rest of the shadow holds
+    for ers_max in list(range(64)) + [rng.getrandbits(6) for _ in range(10)]:
+        word = ers_max << 26 | rng.getrandbits(26)
+        await tb.write(rm.PROF_NK, word)
+        assert await tb.read(rm.PROF_NK) == word & rm.RW_MASK[rm.PROF_NK]
+    await tb.write(rm.PROF_NK, 0xFC00_0000, strb=0x8)
+    assert await tb.read(rm.PROF_NK) >> 26 == 63
+
+    # every t against every ers_max near 2t, the committed profiles carrying the field
+    for t in range(1, rm.limit(tb.build, "T_LIMIT") + 1):
+        for ers_max in sorted({0, t, 2 * t - 1, 2 * t, 2 * t + 1, 63}):
+            prof = rm.Profile(n=n, k=n - 2 * t, t=t, tag=rng.getrandbits(8), ers_max=ers_max)
+            ok = ers_max <= 2 * t
+            await tb.set_shadow(prof)
+            mark = tb.mark()
+            await tb.write(rm.COMMIT, rng.randint(1, 3), err=not ok)
+            await tb.idle(2)
+            assert tb.accesses(mark, rm.COMMIT)[0]["pslverr"] == int(not ok), prof
+            if ok:
+                assert prof in (tb.history[-1]["front_prof"], tb.history[-1]["enc_prof"]), prof
+
+    # the field on its own changes the outcome
+    prof = rm.Profile(n=n, k=n - 16, t=8, tag=0x42, ers_max=17)
+    await tb.set_shadow(prof)
+    await tb.write(rm.COMMIT, 3, err=True)
+    want = rm.Profile(n=n, k=n - 16, t=8, tag=0x42, ers_max=16)
+    await tb.write(rm.PROF_NK, want.nk_word())
+    await tb.write(rm.COMMIT, 3)
+    await tb.idle(2)
+    assert tb.history[-1]["front_prof"] == want and tb.history[-1]["enc_prof"] == want
+
+
+@cocotb.test()
+async def erasure_events(dut):
+    """CNT_ERS, CNT_ERS_DROP and the marker interrupt on chosen beats."""
+    tb = await Bench.create(dut)
+    await tb.write(rm.IRQ_ENABLE, 1 << rm.IRQ_MARKER)
+
+    async def counts(*beats):
+        for fields in beats:
+            tb.evt_queue.append((1, fields))
+        await tb.idle(len(beats) + 3)
+        return await tb.read(rm.CNT_ERS), await tb.read(rm.CNT_ERS_DROP)
+
+    async def clear():
+        await tb.write(rm.CNT_CLEAR, rm.CNT_CLEAR_ALL)
+
+    # each codeword of a block counts once, up to four a beat
+    for ilv in range(3):
+        for used in range(1 << (1 << ilv)):
+            flags = [((used >> c) & 1, 1 - ((used >> c) & 1)) for c in range(1 << ilv)]
+            got = await counts(dict(eop=1, eop_ilv=ilv, ers=flags))
+            assert got == (bin(used).count("1"), (1 << ilv) - bin(used).count("1")), (ilv, used)
+            await clear()
+
+    # flags that must not count: above I, on a header, without eop, on an invalid beat
+    got = await counts(dict(eop=1, eop_ilv=0, ers=[(0, 0), (1, 1), (1, 1), (1, 1)]),
+                       dict(eop=1, eop_ilv=1, ers=[(0, 0), (0, 0), (1, 1), (1, 1)]),
+                       dict(eop=1, eop_kind=1, ers=[(1, 1)] * 4),
+                       dict(sop=1, abort=1, abort_ilv=2, ers=[(1, 1)] * 4),
+                       dict(rej=1, ers=[(1, 1)] * 4))
+    assert got == (0, 0), got
+    tb.evt_queue.append((0, None))
+    await tb.idle(3)
+    assert (await tb.read(rm.CNT_ERS), await tb.read(rm.CNT_ERS_DROP)) == (0, 0)
+
+    # both flags of one codeword count in both counters, and other counters are unaffected
+    got = await counts(dict(eop=1, eop_ilv=2, ers=[(1, 1)] * 4, mark_err=1))
+    assert got == (4, 4), got
+    assert await tb.read(rm.CNT_CW) > 0
+
+    # clear bits 8 and 9 each clear their own counter only
+    await tb.write(rm.CNT_CLEAR, 1 << rm.clear_bit(rm.CNT_ERS))
+    assert (await tb.read(rm.CNT_ERS), await tb.read(rm.CNT_ERS_DROP)) == (0, 4)
+    await tb.write(rm.CNT_CLEAR, 1 << rm.clear_bit(rm.CNT_ERS_DROP))
+    assert (await tb.read(rm.CNT_ERS), await tb.read(rm.CNT_ERS_DROP)) == (0, 0)
+    # bits 0 to 6 leave them
+    await counts(dict(eop=1, ers=[(1, 0)]))
+    await tb.write(rm.CNT_CLEAR, 0x7F)
+    assert (await tb.read(rm.CNT_ERS), await tb.read(rm.CNT_ERS_DROP)) == (1, 0)
+    assert await tb.read(rm.CNT_CW) == 0
+
+    # clears meeting erasure events, every read checked against the model
+    cover = tb.model.cover["clear_evt"]
+    for lead in range(4):
+        tb.evt_queue.extend([(0, None)] * lead + [(1, dict(eop=1, eop_ilv=2, ers=[(1, 0)] * 4))])
+        await tb.write(rm.CNT_CLEAR, 3 << 8)
+        await tb.read(rm.CNT_ERS)
+        await tb.idle(2)
+    assert tb.model.cover["clear_evt"] > cover
+
+    # marker errors: any valid beat sets bit 4, an invalid one never
+    await tb.write(rm.IRQ_STATUS, rm.IRQ_ALL)
+    assert await tb.irq() == 0
+    tb.evt_queue.append((0, None))
+    await tb.idle(3)
+    assert await tb.read(rm.IRQ_STATUS) == 0
+    for fields in (dict(mark_err=1), dict(mark_err=1, sop=1), dict(mark_err=1, abort=1)):
+        tb.evt_queue.append((1, fields))
+        await tb.idle(3)
+        assert (await tb.read(rm.IRQ_STATUS)) & (1 << rm.IRQ_MARKER), fields
+        assert await tb.irq() == 1
+        await tb.write(rm.IRQ_STATUS, 1 << rm.IRQ_MARKER)
+        assert (await tb.read(rm.IRQ_STATUS)) & (1 << rm.IRQ_MARKER) == 0
+        await tb.write(rm.IRQ_STATUS, rm.IRQ_ALL)
+
+    # a marker error in the cycle of its clear keeps the bit set
+    cover = tb.model.cover["w1c_set"]
+    for lead in range(4):
+        tb.evt_queue.extend([(0, None)] * lead + [(1, dict(mark_err=1))])
+        await tb.write(rm.IRQ_STATUS, 1 << rm.IRQ_MARKER)
+        await tb.idle(2)
+    assert tb.model.cover["w1c_set"] > cover

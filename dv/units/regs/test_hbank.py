@@ -27,7 +27,7 @@ REDUCED_CASES = ["limits_above_contexts", "presetn_keeps_every_word"]
 def test_hbank(build):
     prof = rm.RESET_PROFILES[build]
     params = dict(rm.BUILDS[build])
-    params["RESET_PROFILE"] = f"41'h{prof.packed():x}"
+    params["RESET_PROFILE"] = f"{rm.PROFILE_W}'h{prof.packed():x}"
     sources = [rtl("rtl/pkg/crs_pkg.sv"), rtl("rtl/regs/crs_hbank.sv"),
                rtl("rtl/regs/crs_regs.sv"), rtl("rtl/chk/crs_regs_chk.sv"),
                rtl("rtl/chk/crs_hbank_chk.sv")]

@@ -50,7 +50,7 @@ def top_parameters(reset_n, reset_k):
 
 def regs_parameters(build, prof, **limits):
     params = dict(rm.BUILDS[build], **limits)
-    params["RESET_PROFILE"] = f"41'h{prof.packed():x}"
+    params["RESET_PROFILE"] = f"{rm.PROFILE_W}'h{prof.packed():x}"
     return params
 
 
@@ -70,6 +70,8 @@ REGS_CASES = [
     ("ilv_three", P(n=63, k=55, t=4, ilv=3), "reset profile I is not 1, 2 or 4"),
     ("ilv_limit", P(n=63, k=55, t=4, ilv=1), "reset profile I is above ILV_LIMIT"),
     ("hbank", P(n=63, k=55, t=4, hbank=1), "reset profile names an H bank"),
+    ("ers_max", P(n=63, k=55, t=4, ers_max=9), "reset profile ers_max is above 2t"),
+    ("ers_max_full", P(n=63, k=61, t=1, ers_max=63), "reset profile ers_max is above 2t"),
 ]
 
 # the same rules at their edges, which elaborate
@@ -77,6 +79,7 @@ REGS_EDGES = [
     ("n_min", P(n=44, k=36, t=4)),
     ("n_max", P(n=63, k=61, t=1)),
     ("t_limit", P(n=63, k=55, t=4, eta=1, tag=0xFF)),
+    ("ers_max", P(n=63, k=55, t=4, ers_max=8)),
 ]
 
 # rules that RESET_N and RESET_K of the top can break
