@@ -94,7 +94,18 @@ the pulse, and its own current profile, adopted from the pending register at a
 codeword start or while no codeword is open. After ``rst_n`` a datapath loads
 its current profile from ``regs_*_prof_q`` and clears its pending register
 before its tready rises. Datapaths report ``*_regs_cur_tag_q`` and
-``*_regs_pend_q``.
+``*_regs_pend_q``. Both committed profiles carry ``ers_max``, which only the
+receive side uses.
+
+The counters and ``IRQ_STATUS`` take their events from ``out_regs_evt_q``, the
+status of the beat that ``crs_rx_out`` releases, while ``out_regs_evt_valid_q``
+is high. The end beat of a payload block adds one to ``CNT_ERS`` for each of
+its I codewords whose ``eop_ers`` entry has ``ers_used``, and one to
+``CNT_ERS_DROP`` for each with ``ers_drop``. Any released beat with
+``mark_err`` sets the marker bit.
+The increments of a beat are registered before the 32-bit add. Reads and
+clears take the pending increment into account, so the counters keep the
+timing of the interface specification.
 
 Flops whose outputs cross between the ``rst_n`` and ``presetn`` domains are
 reset by ``rst_edge_n``, a copy of the domain's reset that asserts and releases
