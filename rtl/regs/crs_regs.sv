@@ -598,8 +598,8 @@ module crs_regs
     end
     for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
       evt_live[slot] = evt_eop && ((ILV_MAX + 1)'(slot) < ilv_depth(out_regs_evt_q.eop_ilv));
-      evt_corr[slot] = (evt_live[slot] && evt_payload && !evt_cw[slot].uncorr) ?
-          evt_cw[slot].corr_cnt : '0;
+      evt_corr[slot] = (evt_live[slot] && (out_regs_evt_q.eop_kind == KIND_PAYLOAD) &&
+                        !evt_cw[slot].uncorr) ? evt_cw[slot].corr_cnt : '0;
       evt_rescued[slot] = evt_live[slot] && evt_cw[slot].rescued;
       evt_timeout[slot] = evt_live[slot] && evt_cw[slot].timeout;
       evt_uncorr[slot] = evt_live[slot] && evt_cw[slot].uncorr;
