@@ -24,7 +24,7 @@
 #define CRS_REG_CNT_ERS      0x050u
 #define CRS_REG_CNT_ERS_DROP 0x054u
 
-/* header code banks, reserved in this release */
+/* header code banks */
 #define CRS_HBANK0_BASE      0x1000u
 #define CRS_HBANK1_BASE      0x2000u
 #define CRS_HBANK_SIZE       0x1000u
