@@ -17,8 +17,11 @@ module crs_rx_runs
     output crs_ers_count_t [ILV_MAX-1:0] out_cw_q
 );
 
-  localparam int unsigned Leaves = 16;
-  localparam int unsigned LeafW = BEAT_SYMS / Leaves;
+  // Eight parts of a beat, or four on beats too narrow to halve a quarter. A part of an even
+  // width is two leaves, each taken symbol by symbol.
+  localparam int unsigned Parts = (BEAT_SYMS % 8 == 0) ? 8 : 4;
+  localparam int unsigned PartW = BEAT_SYMS / Parts;
+  localparam int unsigned LeafW = (PartW % 2 == 0) ? PartW / 2 : PartW;
   localparam int unsigned IlvValues = 3;
   localparam logic [ERS_CNT_W-1:0] RhoSat = ERS_CNT_W'(ERS_RHO_SAT);
   localparam logic [ERS_RUN_CNT_W-1:0] CountSat = ERS_RUN_CNT_W'(ERS_RUNS + 1);
@@ -27,9 +30,9 @@ module crs_rx_runs
   localparam int unsigned RunsLatency = 7;
   /* verilator lint_on UNUSEDPARAM */
 
-  if (BEAT_SYMS % Leaves != 0 || BEAT_SYMS > (1 << IDX_W) || ERS_RHO_SAT >= (1 << ERS_CNT_W))
+  if (BEAT_SYMS % ILV_MAX != 0 || BEAT_SYMS > (1 << IDX_W) || ERS_RHO_SAT >= (1 << ERS_CNT_W))
   begin : g_param_check
-    $error("crs_rx_runs: BEAT_SYMS must be a multiple of 16 and fit the beat index");
+    $error("crs_rx_runs: BEAT_SYMS must be a multiple of 4 and fit the beat index");
   end
 
   typedef logic [BEAT_SYMS-1:0] lanes_t;
@@ -252,38 +255,41 @@ module crs_rx_runs
     end
   end
 
-  // leaves and their pairs
-  span_t [Leaves/2-1:0] close_pair_s1;
-  span_t [Leaves/2-1:0] open_pair_s1;
+  // parts of the beat
+  span_t [Parts-1:0] close_part_s1;
+  span_t [Parts-1:0] open_part_s1;
 
-  always_comb begin
-    for (int unsigned pair = 0; pair < Leaves / 2; pair++) begin
-      close_pair_s1[pair] = append(
-        leaf(
-          close_pos_s1[2*pair*LeafW+:LeafW], 2 * pair * LeafW
-        ),
-        leaf(
-          close_pos_s1[(2*pair+1)*LeafW+:LeafW], (2 * pair + 1) * LeafW)
+  for (genvar part = 0; part < Parts; part++) begin : g_part
+    if (LeafW == PartW) begin : g_leaf
+      assign close_part_s1[part] = leaf(close_pos_s1[part*PartW+:LeafW], part * PartW);
+      assign open_part_s1[part]  = leaf(open_pos_s1[part*PartW+:LeafW], part * PartW);
+    end else begin : g_pair
+      assign close_part_s1[part] = append(
+          leaf(
+              close_pos_s1[part*PartW+:LeafW], part * PartW
+          ),
+          leaf(
+              close_pos_s1[part*PartW+LeafW+:LeafW], part * PartW + LeafW)
       );
-      open_pair_s1[pair] = append(
-        leaf(
-          open_pos_s1[2*pair*LeafW+:LeafW], 2 * pair * LeafW
-        ),
-        leaf(
-          open_pos_s1[(2*pair+1)*LeafW+:LeafW], (2 * pair + 1) * LeafW)
+      assign open_part_s1[part] = append(
+          leaf(
+              open_pos_s1[part*PartW+:LeafW], part * PartW
+          ),
+          leaf(
+              open_pos_s1[part*PartW+LeafW+:LeafW], part * PartW + LeafW)
       );
     end
   end
 
   // stage 2: quarters
-  logic                 valid_s2;
-  logic                 start_s2;
-  logic                 emit_s2;
-  ctrl_t                ctrl_s2;
-  span_t [Leaves/2-1:0] close_pair_s2;
-  span_t [Leaves/2-1:0] open_pair_s2;
-  segs_t                close_quarter_s2;
-  segs_t                open_quarter_s2;
+  logic              valid_s2;
+  logic              start_s2;
+  logic              emit_s2;
+  ctrl_t             ctrl_s2;
+  span_t [Parts-1:0] close_part_s2;
+  span_t [Parts-1:0] open_part_s2;
+  segs_t             close_quarter_s2;
+  segs_t             open_quarter_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,15 +306,20 @@ module crs_rx_runs
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       ctrl_s2       <= ctrl_s1;
-      close_pair_s2 <= close_pair_s1;
-      open_pair_s2  <= open_pair_s1;
+      close_part_s2 <= close_part_s1;
+      open_part_s2  <= open_part_s1;
     end
   end
 
-  always_comb begin
-    for (int unsigned quarter = 0; quarter < ILV_MAX; quarter++) begin
-      close_quarter_s2[quarter] = append(close_pair_s2[2*quarter], close_pair_s2[2*quarter+1]);
-      open_quarter_s2[quarter]  = append(open_pair_s2[2*quarter], open_pair_s2[2*quarter+1]);
+  for (genvar quarter = 0; quarter < ILV_MAX; quarter++) begin : g_quarter
+    if (Parts == ILV_MAX) begin : g_part
+      assign close_quarter_s2[quarter] = close_part_s2[quarter];
+      assign open_quarter_s2[quarter]  = open_part_s2[quarter];
+    end else begin : g_join
+      assign close_quarter_s2[quarter] = append(
+          close_part_s2[2*quarter], close_part_s2[2*quarter+1]
+      );
+      assign open_quarter_s2[quarter] = append(open_part_s2[2*quarter], open_part_s2[2*quarter+1]);
     end
   end
 

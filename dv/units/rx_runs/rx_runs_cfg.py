@@ -5,11 +5,12 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
-from common.runner import LARGE, RTL_ROOT, SMALL, run  # noqa: E402
+from common.runner import LARGE, REDUCED, RTL_ROOT, SMALL, run  # noqa: E402
 
 CONFIGS = {
     "large": dict(GF_M=LARGE["GF_M"], BEAT_SYMS=LARGE["BEAT_SYMS"], N_MAX=LARGE["N_MAX"]),
     "small": dict(GF_M=SMALL["GF_M"], BEAT_SYMS=SMALL["BEAT_SYMS"], N_MAX=SMALL["N_MAX"]),
+    "reduced": dict(GF_M=REDUCED["GF_M"], BEAT_SYMS=REDUCED["BEAT_SYMS"], N_MAX=REDUCED["N_MAX"]),
 }
 
 SOURCES = [

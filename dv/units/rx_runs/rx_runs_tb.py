@@ -102,7 +102,8 @@ class Block:
             self.forced = self.lines(range(first, first + RHO_SAT + rng.randrange(3)))
         elif self.mode in ("four", "five", "six"):
             count = {"four": 4, "five": 5, "six": 6}[self.mode]
-            edges = sorted(rng.sample(range(1, n // 4), 2 * count))
+            # the short codewords of a narrow beat still take every run
+            edges = sorted(rng.sample(range(1, max(n // 4, 2 * count + 1)), 2 * count))
             if rng.random() < 0.5:
                 edges[0] = 0
             symbols = [j for k in range(count) for j in range(edges[2 * k], edges[2 * k + 1])]
