@@ -29,7 +29,12 @@ module crs_rx_front
     output logic       [           SymsW-1:0] front_rx_hard_q,
     output logic       [           SymsW-1:0] front_rx_second_q,
     output logic       [BEAT_SYMS*CONF_W-1:0] front_rx_conf_q,
-    output logic       [    SymsW*CONF_W-1:0] front_rx_bitconf_q
+    output logic       [    SymsW*CONF_W-1:0] front_rx_bitconf_q,
+    output logic       [       BEAT_SYMS-1:0] front_rx_ers_q,
+
+    output logic                         front_ers_valid_q,
+    output logic           [  ILV_W-1:0] front_ers_ilv_q,
+    output crs_ers_count_t [ILV_MAX-1:0] front_ers_cw_q
 );
 
   // span of a block measured from the first symbol of its current beat
@@ -39,6 +44,7 @@ module crs_rx_front
   localparam int unsigned LevelsW = SymsW * REL_W;
   localparam int unsigned BitConfW = SymsW * CONF_W;
   localparam int unsigned SymConfW = BEAT_SYMS * CONF_W;
+  localparam int unsigned SymBitConfW = GF_M * CONF_W;
   localparam logic [SpanW-1:0] BeatSpan = SpanW'(BEAT_SYMS);
   localparam logic [SpanW-1:0] TwoBeatSpan = SpanW'(2 * BEAT_SYMS);
   localparam logic [IDX_W:0] IdxLimit = (IDX_W + 1)'(BEAT_SYMS);
@@ -230,6 +236,28 @@ module crs_rx_front
     end
   end
 
+  // burst state, kept on every accepted beat
+  logic [BEAT_SYMS-1:0] mark_bits_s2;
+  logic                 mark_err_s2;
+  // read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic                 mark_valid_s2;
+  logic                 burst_open_s2;
+  // verilator lint_on UNUSEDSIGNAL
+
+  crs_rx_marks #(
+      .BEAT_SYMS(BEAT_SYMS)
+  ) u_marks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_accept  (accept_s1),
+      .in_marks   (user_s1.burst),
+      .out_valid_q(mark_valid_s2),
+      .out_bits_q (mark_bits_s2),
+      .out_open_q (burst_open_s2),
+      .out_err_q  (mark_err_s2)
+  );
+
   // stage 2 registers
   logic                        accept_s2;
   logic                        start_s2;
@@ -344,14 +372,46 @@ module crs_rx_front
     end
   end
 
+  // lanes of the codeword open before the beat and of the one it starts
+  logic [BEAT_SYMS-1:0] old_lanes_s2;
+  logic [BEAT_SYMS-1:0] new_lanes_s2;
+  logic                 old_ers_s2;
+  logic                 new_ers_s2;
+  logic                 old_header_s2;
+  logic                 new_header_s2;
+  logic [BEAT_SYMS-1:0] ers_s2;
+  logic [BEAT_SYMS-1:0] header_marked_s2;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < BEAT_SYMS; lane++) begin
+      old_lanes_s2[lane] = open_s2 && accept_s2 && (SpanW'(lane) < remaining_s2) &&
+          (!strobe_s2 || (IDX_W'(lane) < idx_s2));
+      new_lanes_s2[lane] = start_s2 && (IDX_W'(lane) >= idx_s2) && (SpanW'(lane) < start_span_s2);
+    end
+  end
+
+  assign old_ers_s2 = open_ctx_s2.prof.ers_max != '0;
+  assign new_ers_s2 = prof_s2.ers_max != '0;
+  assign old_header_s2 = open_ctx_s2.kind == KIND_HEADER;
+  assign new_header_s2 = kind_s2 == KIND_HEADER;
+
+  // marks act only under a profile with ers_max above zero
+  assign ers_s2 = mark_bits_s2 &
+      ((old_lanes_s2 & {BEAT_SYMS{old_ers_s2 && !old_header_s2}}) |
+       (new_lanes_s2 & {BEAT_SYMS{new_ers_s2 && !new_header_s2}}));
+  assign header_marked_s2 = mark_bits_s2 &
+      ((old_lanes_s2 & {BEAT_SYMS{old_ers_s2 && old_header_s2}}) |
+       (new_lanes_s2 & {BEAT_SYMS{new_ers_s2 && new_header_s2}}));
+
   // row marks
   crs_marks_t marks_s2;
 
   always_comb begin
-    marks_s2       = '0;
-    marks_s2.valid = accept_s2;
-    marks_s2.sop   = start_s2;
-    marks_s2.rej   = rej_s2;
+    marks_s2          = '0;
+    marks_s2.mark_err = mark_err_s2;
+    marks_s2.valid    = accept_s2;
+    marks_s2.sop      = start_s2;
+    marks_s2.rej      = rej_s2;
     if (strobe_s2) begin
       marks_s2.sop_idx  = idx_s2;
       marks_s2.sop_kind = kind_s2;
@@ -398,10 +458,12 @@ module crs_rx_front
   end
 
   // stage 3 registers
-  crs_marks_t                marks_s3;
-  logic       [   SymsW-1:0] hard_s3;
-  logic       [BitConfW-1:0] bitconf_s3;
-  logic       [SymConfW-1:0] conf_s3;
+  crs_marks_t                 marks_s3;
+  logic       [    SymsW-1:0] hard_s3;
+  logic       [ BitConfW-1:0] bitconf_s3;
+  logic       [ SymConfW-1:0] conf_s3;
+  logic       [BEAT_SYMS-1:0] ers_s3;
+  logic       [BEAT_SYMS-1:0] header_marked_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,9 +475,11 @@ module crs_rx_front
 
   always_ff @(posedge clk) begin
     if (accept_s2) begin
-      hard_s3    <= hard_s2;
-      bitconf_s3 <= bitconf_s2;
-      conf_s3    <= conf_s2;
+      hard_s3          <= hard_s2;
+      bitconf_s3       <= bitconf_s2;
+      conf_s3          <= conf_s2;
+      ers_s3           <= ers_s2;
+      header_marked_s3 <= header_marked_s2;
     end
   end
 
@@ -473,6 +537,16 @@ module crs_rx_front
           found = 1'b1;
         end
       end
+    end
+  end
+
+  // marked header symbols at confidence 0
+  logic [BitConfW-1:0] bitconf_kept_s3;
+
+  always_comb begin
+    for (int unsigned sym = 0; sym < BEAT_SYMS; sym++) begin
+      bitconf_kept_s3[sym*SymBitConfW+:SymBitConfW] = bitconf_s3[sym*SymBitConfW+:SymBitConfW] &
+          {SymBitConfW{!header_marked_s3[sym]}};
     end
   end
 
@@ -554,8 +628,22 @@ module crs_rx_front
       front_rx_hard_q    <= hard_s3;
       front_rx_second_q  <= second_s3;
       front_rx_conf_q    <= conf_s3;
-      front_rx_bitconf_q <= bitconf_s3;
+      front_rx_bitconf_q <= bitconf_kept_s3;
+      front_rx_ers_q     <= ers_s3;
     end
   end
+
+  // erasure runs of every payload block, from the output rows
+  crs_rx_runs #(
+      .BEAT_SYMS(BEAT_SYMS)
+  ) u_runs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_marks   (front_rx_marks_q),
+      .in_ers     (front_rx_ers_q),
+      .out_valid_q(front_ers_valid_q),
+      .out_ilv_q  (front_ers_ilv_q),
+      .out_cw_q   (front_ers_cw_q)
+  );
 
 endmodule

@@ -1,7 +1,7 @@
 import os
 import random
 import sys
-from dataclasses import dataclass, replace
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import cocotb
@@ -11,9 +11,12 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
+sys.path.insert(0, str(HERE.parents[1] / "model"))
 
 from common import runner  # noqa: E402
 from common.reset import assert_before_clock  # noqa: E402
+from crs_model.erasure import BurstTracker, codeword_marks, pack_marks, runs  # noqa: E402
+from units.crs_structs import ERS_COUNT, unpack  # noqa: E402
 
 CONF_OF_LEVEL = (3, 2, 1, 0, 0, 1, 2, 3)
 CW_GAP_MAX = 8
@@ -24,23 +27,30 @@ CW_MIN_CYCLES = 11
 BLOCK_MAX_BEATS = 64
 KIND_PAYLOAD = 0
 KIND_HEADER = 1
+# results of crs_rx_runs leave this many cycles after the row that ends the block
+RUNS_LATENCY = 7
+ILV_MAX = 4
+ERS_RUNS = 4
+RHO_SAT = 33
+PROF_W = 47
 
 # crs_marks_t, first field in the most significant bits
 MARK_FIELDS = (
+    ("mark_err", 1),
     ("row", 10),
     ("valid", 1),
     ("sop", 1),
     ("rej", 1),
     ("sop_idx", 6),
     ("sop_kind", 1),
-    ("sop_prof", 41),
+    ("sop_prof", PROF_W),
     ("eop", 1),
     ("eop_idx", 6),
     ("eop_kind", 1),
     ("eop_overrun", 1),
     ("eop_entry", 8),
     ("eop_start_row", 10),
-    ("eop_prof", 41),
+    ("eop_prof", PROF_W),
     ("abort", 1),
     ("abort_kind", 1),
     ("abort_tag", 8),
@@ -56,6 +66,7 @@ class Profile:
     soft_en: int = 0
     hbank: int = 0
     ilv: int = 0
+    ers_max: int = 0
 
     @property
     def k(self):
@@ -66,7 +77,7 @@ class Profile:
         return 1 << self.ilv
 
     def pack(self):
-        word = (self.ilv << 8) | self.tag
+        word = (((self.ers_max << 2) | self.ilv) << 8) | self.tag
         for value, width in ((self.hbank, 2), (self.soft_en, 1), (self.eta, 3), (self.t, 5),
                              (self.k, 10), (self.n, 10)):
             word = (word << width) | value
@@ -80,10 +91,18 @@ class Stim:
     idx: int = 0
     kind: int = KIND_PAYLOAD
     commit: Profile | None = None
+    # burst mark indices, None for no mark
+    start: int | None = None
+    end: int | None = None
+
+    def burst(self):
+        return dict(burst_start=int(self.start is not None), burst_start_idx=self.start or 0,
+                    burst_end=int(self.end is not None), burst_end_idx=self.end or 0)
 
 
-def beat(idx=None, kind=KIND_PAYLOAD, commit=None):
-    return Stim(valid=True, sop=idx is not None, idx=idx or 0, kind=kind, commit=commit)
+def beat(idx=None, kind=KIND_PAYLOAD, commit=None, start=None, end=None):
+    return Stim(valid=True, sop=idx is not None, idx=idx or 0, kind=kind, commit=commit,
+                start=start, end=end)
 
 
 def idle(commit=None):
@@ -118,6 +137,7 @@ class Codeword:
     length: int
     count: int = 0
     gap: int = 0
+    marks: list = field(default_factory=list)
 
 
 class FrontModel:
@@ -132,6 +152,7 @@ class FrontModel:
         self.hbank_syms = (0, 0)
         self.last_header = None
         self.cycle = 0
+        self.tracker = BurstTracker(width)
 
     def reset(self, prof):
         self.cur = prof
@@ -140,6 +161,7 @@ class FrontModel:
         self.entry = 0
         self.last_header = None
         self.cycle = 0
+        self.tracker.reset()
 
     def commit(self, prof):
         self.pend = prof
@@ -173,12 +195,16 @@ class FrontModel:
         else:
             row["eop_entry"] = self.entry
             self.entry = (self.entry + cw.prof.depth) % QUEUE_DEPTH
+        if cw.kind == KIND_PAYLOAD:
+            row["runs"] = (cw.prof.ilv, runs_results(cw.marks, cw.prof.depth, row["eop_entry"]))
         self.open = None
 
     def step(self, accepted, stim, hbank_valid, row_number):
         row = {name: 0 for name, _ in MARK_FIELDS}
         row["row"] = row_number
         row["valid"] = int(accepted)
+        row["ers"] = [0] * self.width
+        row["header_marked"] = [0] * self.width
         self.cycle += 1
         if not accepted:
             if self.open is not None:
@@ -202,6 +228,10 @@ class FrontModel:
                 length = prof.n << prof.ilv
             start_fields = dict(sop_idx=stim.idx, sop_kind=stim.kind, sop_prof=prof.pack())
 
+        # burst state on every accepted beat
+        bits, error = self.tracker.beat(**stim.burst())
+        row["mark_err"] = int(error)
+
         for sym in range(self.width):
             if stim.sop and sym == stim.idx:
                 if self.open is not None:
@@ -212,6 +242,13 @@ class FrontModel:
                     self.open = Codeword(stim.kind, prof, row_number, length)
                     row.update(sop=1, **start_fields)
             if self.open is not None:
+                # a mark acts only in a codeword whose profile allows erasures
+                acting = bits[sym] if self.open.prof.ers_max else 0
+                if self.open.kind == KIND_PAYLOAD:
+                    row["ers"][sym] = acting
+                    self.open.marks.append(acting)
+                else:
+                    row["header_marked"][sym] = acting
                 self.open.count += 1
                 if self.open.count == self.open.length:
                     self._close(row, sym)
@@ -222,6 +259,27 @@ class FrontModel:
                 self._abort(row)
             row.update(rej=1, **start_fields)
         return row
+
+
+def runs_results(line_marks, depth, entry):
+    """Runs of every codeword of a block, codeword 0 first, as crs_rx_runs gives them."""
+    results = []
+    for slot, marks in enumerate(codeword_marks(line_marks, depth)):
+        spans = runs(marks)
+        results.append({
+            "entry": (entry + slot) % QUEUE_DEPTH,
+            "run_cnt": min(len(spans), ERS_RUNS + 1),
+            "ers": {"rho": min(sum(marks), RHO_SAT),
+                    "runs": [{"start": start, "len": min(length, RHO_SAT)}
+                             for start, length in spans[:ERS_RUNS]]
+                    + [{"start": 0, "len": 0}] * max(ERS_RUNS - len(spans), 0)},
+        })
+    return results + [{"entry": 0, "run_cnt": 0, "ers": {"rho": 0, "runs": [
+        {"start": 0, "len": 0}] * ERS_RUNS}}] * (ILV_MAX - depth)
+
+
+def bits_of(word, width):
+    return [(word >> lane) & 1 for lane in range(width)]
 
 
 class Bench:
@@ -243,6 +301,9 @@ class Bench:
         self.hbank_use = {}
         self.ready_seen = {}
         self.rows_checked = 0
+        self.runs_checked = 0
+        # marks and erasure limits of the random tests, apart from the framing draws
+        self.mark_rng = random.Random(seed + 1000)
         self.at_falling_edge = False
         self.stalled = None
         self.clock_started = False
@@ -267,7 +328,8 @@ class Bench:
             hard = self.rng.getrandbits(self.width * self.m)
             levels = self.rng.getrandbits(3 * self.width * self.m)
         dut.s_axis_rx_tvalid.value = int(stim.valid)
-        dut.s_axis_rx_tuser.value = (stim.kind << 7) | (stim.idx << 1) | int(stim.sop)
+        dut.s_axis_rx_tuser.value = (pack_marks(**stim.burst()) | (stim.kind << 7) |
+                                     (stim.idx << 1) | int(stim.sop))
         dut.regs_front_commit_q.value = int(stim.commit is not None)
         if stim.commit is not None:
             dut.regs_front_prof_q.value = stim.commit.pack()
@@ -284,6 +346,10 @@ class Bench:
         out["second"] = read(dut.front_rx_second_q)
         out["conf"] = read(dut.front_rx_conf_q)
         out["bitconf"] = read(dut.front_rx_bitconf_q)
+        out["ers"] = bits_of(read(dut.front_rx_ers_q), self.width)
+        out["ers_valid"] = read(dut.front_ers_valid_q)
+        out["ers_ilv"] = read(dut.front_ers_ilv_q)
+        out["ers_cw"] = unpack((ERS_COUNT, ILV_MAX), read(dut.front_ers_cw_q))
         self.outputs[self.edge] = out
         self.status[self.edge] = (read(dut.front_regs_cur_tag_q),
                                   read(dut.front_regs_pend_q))
@@ -315,7 +381,8 @@ class Bench:
             await ReadOnly()
             out = self._observe()
             assert self.ready_seen[self.edge] == 0, "tready high during reset"
-            assert out["valid"] == 0 and out["row"] == 0
+            assert out["valid"] == 0 and out["row"] == 0 and out["mark_err"] == 0
+            assert out["ers_valid"] == 0, "runs results during reset"
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         dut.regs_front_commit_q.value = 0
@@ -355,7 +422,7 @@ class Bench:
         self._check(out)
         return self.edge
 
-    def _expected_data(self, hard, levels):
+    def _expected_data(self, hard, levels, header_marked):
         bitconf = 0
         conf = 0
         second = hard
@@ -365,7 +432,8 @@ class Bench:
             for bit in range(self.m):
                 pos = sym * self.m + bit
                 bit_conf = CONF_OF_LEVEL[(levels >> (3 * pos)) & 7]
-                bitconf |= bit_conf << (2 * pos)
+                if not header_marked[sym]:
+                    bitconf |= bit_conf << (2 * pos)
                 if bit_conf < low_conf:
                     low_conf = bit_conf
                     low_bit = bit
@@ -382,6 +450,7 @@ class Bench:
             assert self.ready_seen[self.edge], f"edge {self.edge}: tready fell"
         if since == 3:
             assert self.ready_seen[self.edge], "tready still low four cycles after reset"
+        self._check_runs(out)
         source = self.edge - (FRONT_LATENCY - 1)
         if source < self.first_edge:
             assert all(out[name] == 0 for name, _ in MARK_FIELDS if name != "row"), (
@@ -393,18 +462,39 @@ class Bench:
                 f"row of edge {source}: {name} is {out[name]:#x}, expected {exp[name]:#x}\n"
                 f"got {out}\nexpected {exp}")
         if exp["valid"]:
-            for name, value in self._expected_data(*self.beat_data.pop(source)).items():
+            data = self._expected_data(*self.beat_data.pop(source), exp["header_marked"])
+            for name, value in data.items():
                 assert out[name] == value, f"row of edge {source}: {name} differs"
+            assert out["ers"] == exp["ers"], (
+                f"row of edge {source}: erasure bits {out['ers']}, expected {exp['ers']}")
         self.rows_checked += 1
+
+    def _check_runs(self, out):
+        source = self.edge - (FRONT_LATENCY - 1) - RUNS_LATENCY
+        want = self.expected[source].get("runs") if source >= self.first_edge else None
+        assert out["ers_valid"] == int(want is not None), (
+            f"edge {self.edge}: runs valid {out['ers_valid']} for the row of edge {source}")
+        if want is not None:
+            ilv, sets = want
+            assert out["ers_ilv"] == ilv, f"edge {self.edge}: runs depth {out['ers_ilv']}"
+            assert out["ers_cw"] == sets, (
+                f"row of edge {source}: runs {out['ers_cw']}, expected {sets}")
+            self.runs_checked += 1
 
     async def run(self, stims):
         return [await self.cycle(stim) for stim in stims]
 
     async def drain(self):
-        await self.run(idles(FRONT_LATENCY))
+        await self.run(idles(FRONT_LATENCY + RUNS_LATENCY))
 
     def out_for(self, edge):
         return self.outputs[edge + FRONT_LATENCY - 1]
+
+    def runs_for(self, edge):
+        """Runs results of the block whose last beat was accepted at edge."""
+        out = self.outputs[edge + FRONT_LATENCY - 1 + RUNS_LATENCY]
+        assert out["ers_valid"], f"no runs results for the block ending at edge {edge}"
+        return out["ers_ilv"], out["ers_cw"]
 
     async def start(self, prof):
         await self.reset(prof)
@@ -879,7 +969,7 @@ async def random_blocks(dut):
     await bench.drain()
     rows = [bench.outputs[edge] for edge in bench.outputs if edge >= bench.first_edge]
     ends = [row for row in rows if row["eop"]]
-    depths = {(row["eop_prof"] >> 39) for row in ends if row["eop_kind"] == KIND_PAYLOAD}
+    depths = {(row["eop_prof"] >> 39) & 3 for row in ends if row["eop_kind"] == KIND_PAYLOAD}
     assert depths == {0, 1, 2}, depths
     assert sum(row["eop_kind"] == KIND_HEADER for row in ends) >= 3
     assert any(row["eop"] and row["sop"] and row["eop_prof"] != row["sop_prof"] for row in rows)
@@ -943,7 +1033,11 @@ def test_rx_front(build):
     sources = [
         runner.rtl("rtl/pkg/crs_pkg.sv"),
         runner.rtl("rtl/pkg/crs_gf_pkg.sv"),
+        runner.rtl("rtl/rx/crs_rx_marks.sv"),
+        runner.rtl("rtl/rx/crs_rx_runs.sv"),
         runner.rtl("rtl/rx/crs_rx_front.sv"),
+        runner.rtl("rtl/chk/crs_rx_marks_chk.sv"),
+        runner.rtl("rtl/chk/crs_rx_runs_chk.sv"),
         runner.rtl("rtl/chk/crs_rx_front_chk.sv"),
     ]
     runner.run(
