@@ -697,6 +697,27 @@ async def reset_reload(dut):
     assert bench.out_for(edges[-1])["eop"] and bench.out_for(edges[-1])["eop_entry"] == 0
 
 
+def with_ers_max(bench, commit):
+    """A random erasure limit for a commit, from the marks' own draws."""
+    rng = bench.mark_rng
+    if commit is None:
+        return None
+    return replace(commit, ers_max=rng.choice((0, 0, rng.randint(1, 2 * commit.t))))
+
+
+def with_marks(bench, stim):
+    """Random burst marks on a beat, some of them marker errors."""
+    rng = bench.mark_rng
+    width = bench.width
+    stim.commit = with_ers_max(bench, stim.commit)
+    burst_open = bench.model.tracker.open
+    if rng.random() < (0.05 if burst_open else 0.15):
+        stim.start = rng.randint(width, 63) if rng.random() < 0.05 else rng.randrange(width)
+    if rng.random() < (0.25 if burst_open else 0.05):
+        stim.end = rng.randint(width, 63) if rng.random() < 0.05 else rng.randrange(width)
+    return stim
+
+
 def random_stim(bench):
     rng = bench.rng
     width = bench.width
@@ -705,7 +726,7 @@ def random_stim(bench):
         commit = Profile(n=rng.randint(11 * width, bench.n_max), tag=rng.getrandbits(8),
                          t=rng.randint(1, 16), hbank=rng.choice((0, 0, 0, 1)))
     if rng.random() < 0.1:
-        return idle(commit)
+        return idle(with_ers_max(bench, commit))
     remaining = bench.model.remaining()
     idx = None
     if remaining is None:
@@ -722,7 +743,7 @@ def random_stim(bench):
             idx = rng.choice((0, idx))
         elif rng.random() < 0.03:
             idx = rng.randint(width, 63)
-    return beat(idx, kind, commit)
+    return with_marks(bench, beat(idx, kind, commit))
 
 
 @cocotb.test()
@@ -739,6 +760,9 @@ async def random_stream(dut):
     rows = [bench.outputs[edge] for edge in bench.outputs if edge >= bench.first_edge]
     for name in ("sop", "rej", "eop", "abort"):
         assert sum(row[name] for row in rows) >= 5, f"too few {name} rows"
+    assert sum(row["mark_err"] for row in rows) >= 5
+    assert sum(any(row["ers"]) for row in rows) >= 20
+    assert bench.runs_checked >= 5
     assert any(row["abort"] and not row["valid"] for row in rows)
     assert any(row["eop"] and row["sop"] for row in rows)
 
@@ -935,7 +959,7 @@ def random_block_stim(bench):
         commit = Profile(n=n, tag=rng.getrandbits(8), t=rng.randint(1, 16),
                          hbank=rng.choice((0, 0, 1, 2)), ilv=rng.choice(bench.depths(n)))
     if rng.random() < 0.08:
-        return idle(commit)
+        return idle(with_ers_max(bench, commit))
     remaining = bench.model.remaining()
     idx = None
     if remaining is None:
@@ -952,7 +976,7 @@ def random_block_stim(bench):
             idx = rng.choice((0, 0, 0, idx))
         elif rng.random() < 0.02:
             idx = rng.randint(width, 63)
-    return beat(idx, kind, commit)
+    return with_marks(bench, beat(idx, kind, commit))
 
 
 @cocotb.test()
@@ -974,6 +998,9 @@ async def random_blocks(dut):
     assert sum(row["eop_kind"] == KIND_HEADER for row in ends) >= 3
     assert any(row["eop"] and row["sop"] and row["eop_prof"] != row["sop_prof"] for row in rows)
     assert sum(row["abort"] for row in rows) >= 3
+    assert sum(row["mark_err"] for row in rows) >= 5
+    assert sum(any(row["ers"]) for row in rows) >= 20
+    assert bench.runs_checked >= 20
 
 
 @cocotb.test()
@@ -1018,6 +1045,279 @@ async def header_bank_hold(dut):
     assert bench.out_for(edges[9])["abort"] and not bench.out_for(edges[9])["valid"]
     held(1, edges[0], edges[9])
     await bench.drain()
+
+
+def place_mark(stims, which, position, width):
+    """A start or end mark at a symbol position counted over the beats of stims."""
+    taken = [stim for stim in stims if stim.valid]
+    stim = taken[position // width]
+    assert getattr(stim, which) is None, f"beat {position // width} already has a {which} mark"
+    setattr(stim, which, position % width)
+
+
+def lanes(width, *spans):
+    """Mark bits of a beat with lanes first to last of each span set."""
+    bits = [0] * width
+    for first, last in spans:
+        bits[first:last + 1] = [1] * (last + 1 - first)
+    return bits
+
+
+def sym_conf(out, lane, m):
+    return (out["bitconf"] >> (2 * m * lane)) & ((1 << (2 * m)) - 1)
+
+
+# marks of eleven beats by the order rules, with the mark bits and marker error of each
+ORDER_CASES = [
+    (dict(start=5), lambda w: lanes(w, (5, w - 1)), 0),
+    (dict(start=3), lambda w: lanes(w, (0, w - 1)), 1),
+    (dict(end=4, start=2), lambda w: lanes(w, (0, 4)), 1),
+    (dict(end=7), lambda w: lanes(w), 1),
+    (dict(start=10, end=3), lambda w: lanes(w, (10, w - 1)), 1),
+    (dict(end=6, start=9), lambda w: lanes(w, (0, 6), (9, w - 1)), 0),
+    (dict(end=9), lambda w: lanes(w, (0, 9)), 0),
+    (dict(start=2, end=2), lambda w: lanes(w, (2, 2)), 0),
+    (dict(start=63, end=None), lambda w: lanes(w), 1),
+    (dict(start=0, end=None), lambda w: lanes(w, (0, w - 1)), 0),
+    (dict(end=None), lambda w: lanes(w, (0, w - 1)), 0),
+]
+
+
+def order_stims(width, first_idx=0, commit=None):
+    stims = []
+    for index, (fields, _, _) in enumerate(ORDER_CASES):
+        fields = dict(fields)
+        if index == 8:
+            fields.update(start=width + 3, end=width)
+        stims.append(beat(first_idx if index == 0 else None, commit=commit if index == 0 else None,
+                          **fields))
+    return stims
+
+
+@cocotb.test()
+async def burst_orders(dut):
+    """Marks of one beat taken by the order rules, every ignored mark a marker error."""
+    bench = Bench(dut, seed=31)
+    width = bench.width
+    prof = bench.profile(0x31, ers_max=4)
+    await bench.start(prof)
+
+    edges = await bench.run(order_stims(width))
+    await bench.drain()
+    for edge, (_, bits, error) in zip(edges, ORDER_CASES):
+        out = bench.out_for(edge)
+        assert out["mark_err"] == error, f"edge {edge}: marker error {out['mark_err']}"
+        assert out["ers"] == bits(width), f"edge {edge}: erasure bits {out['ers']}"
+    ilv, sets = bench.runs_for(edges[-1])
+    assert ilv == 0 and sets[0]["ers"]["rho"] == min(sum(sum(bits(width)) for _, bits, _ in
+                                                         ORDER_CASES), RHO_SAT)
+    assert sets[0]["run_cnt"] == ERS_RUNS + 1
+
+
+@cocotb.test()
+async def burst_without_erasures(dut):
+    """Under ers_max 0 the burst state and marker errors are kept and no symbol is marked."""
+    bench = Bench(dut, seed=32)
+    width = bench.width
+    plain = bench.profile(0x32)
+    limited = bench.profile(0x33, ers_max=3)
+    await bench.start(plain)
+
+    # the burst opened in the last beat stays open into a block that takes erasures
+    edges = await bench.run(order_stims(width) + [beat(0, commit=limited, end=3)] + beats(10))
+    await bench.drain()
+    for edge, (_, _, error) in zip(edges, ORDER_CASES):
+        out = bench.out_for(edge)
+        assert out["mark_err"] == error and not any(out["ers"])
+    _, sets = bench.runs_for(edges[10])
+    assert sets[0]["ers"]["rho"] == 0 and sets[0]["run_cnt"] == 0
+    follow = bench.out_for(edges[11])
+    assert not follow["mark_err"] and follow["ers"] == lanes(width, (0, 3))
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"] == {"rho": 4, "runs": [{"start": 0, "len": 4}] +
+                              [{"start": 0, "len": 0}] * (ERS_RUNS - 1)}
+
+
+@cocotb.test()
+async def burst_split_beats(dut):
+    """Bursts across split beats, idle cycles and block boundaries, each side by its own profile."""
+    bench = Bench(dut, seed=33)
+    width = bench.width
+    first = bench.profile(0x41, extra=5, ers_max=6)
+    second = bench.profile(0x42, extra=3, ilv=1)
+    third = bench.profile(0x43, extra=1, ilv=2, ers_max=10)
+    fourth = bench.profile(0x44, extra=2, ers_max=2)
+    last = bench.profile(0x45, ers_max=3)
+    await bench.start(bench.profile(0x40))
+
+    blocks = [(prof.n << prof.ilv, prof) for prof in (first, second, third, fourth)]
+    stims, spans = chain(width, blocks, start=3)
+    origins = [3]
+    for length, _ in blocks:
+        origins.append(origins[-1] + length)
+    # first to second, second to third, third to fourth, fourth to the block after the idles
+    place_mark(stims, "start", origins[1] - 4, width)
+    place_mark(stims, "end", origins[1] + 5, width)
+    place_mark(stims, "start", origins[2] - 3, width)
+    place_mark(stims, "end", origins[2] + 5, width)
+    place_mark(stims, "start", origins[3] - 2, width)
+    place_mark(stims, "end", origins[3] + 1, width)
+    place_mark(stims, "start", origins[4] - 1, width)
+
+    # idle cycles inside the third block's opening burst and after the fourth block
+    cut = spans[2][0] + 1
+    stims[cut:cut] = idles(3)
+    later, [(_, last_end, _)] = chain(width, [(last.n, last)], 0)
+    later[0].end = 2
+    edges = await bench.run(stims + idles(5) + later)
+    await bench.drain()
+    beat_edges = [edge for edge, stim in zip(edges, stims + idles(5) + later) if stim.valid]
+
+    to_second = bench.out_for(beat_edges[spans[0][1]])
+    assert to_second["eop"] and to_second["sop"]
+    assert to_second["ers"][to_second["eop_idx"]] and not any(to_second["ers"][to_second["sop_idx"]:])
+    to_third = bench.out_for(beat_edges[spans[1][1]])
+    assert to_third["eop"] and to_third["sop"]
+    assert not any(to_third["ers"][:to_third["sop_idx"]]) and to_third["ers"][to_third["sop_idx"]]
+    to_fourth = bench.out_for(beat_edges[spans[2][1]])
+    assert to_fourth["ers"][to_fourth["eop_idx"]] and to_fourth["ers"][to_fourth["sop_idx"]]
+
+    # the third block's codewords hold line symbols 0 to 5 and the last two
+    ilv, sets = bench.runs_for(beat_edges[spans[2][1]])
+    assert ilv == 2
+    assert [item["ers"]["rho"] for item in sets] == [2, 2, 2, 2]
+    assert [item["run_cnt"] for item in sets] == [1, 1, 2, 2]
+    _, sets = bench.runs_for(beat_edges[spans[1][1]])
+    assert [item["ers"]["rho"] for item in sets] == [0, 0, 0, 0]
+    after_idles = bench.out_for(beat_edges[len([s for s in stims if s.valid])])
+    assert after_idles["sop"] and after_idles["ers"] == lanes(width, (0, 2))
+    assert last_end == len(later) - 1
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"]["rho"] == 3 and sets[0]["ers"]["runs"][0] == {"start": 0, "len": 3}
+
+
+@cocotb.test()
+async def burst_across_aborts(dut):
+    """A burst stays open across an aborted block, a rejected strobe and symbols outside blocks."""
+    bench = Bench(dut, seed=34)
+    width = bench.width
+    prof = bench.profile(0x51, ers_max=8)
+    two = bench.profile(0x52, ers_max=5, ilv=1)
+    await bench.start(prof)
+
+    edges = await bench.run(
+        [beat(0)] + beats(1) + [beat(start=3)] + beats(2) + [beat(7, commit=two)] + beats(2) +
+        [beat(width + 2)] + beats(3) + idles(9) + [beat(0, commit=prof)] + [beat(end=4)] + beats(9))
+    await bench.drain()
+    cut = bench.out_for(edges[5])
+    assert cut["abort"] and cut["sop"] and cut["ers"] == [1] * width
+    rejected = bench.out_for(edges[8])
+    assert rejected["abort"] and rejected["rej"] and rejected["ers"] == [1] * width
+    for edge in edges[9:12]:
+        assert not any(bench.out_for(edge)["ers"]) and not bench.out_for(edge)["mark_err"]
+    opened = bench.out_for(edges[21])
+    assert opened["sop"] and opened["ers"] == [1] * width
+    assert bench.out_for(edges[22])["ers"] == lanes(width, (0, 4))
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"]["rho"] == min(width + 5, RHO_SAT) and sets[0]["run_cnt"] == 1
+    assert sum(bench.outputs[edge]["ers_valid"] for edge in bench.outputs) == 1
+
+
+@cocotb.test()
+async def burst_reset(dut):
+    """rst_n closes an open burst, so an end mark in the first beat after it is a marker error."""
+    bench = Bench(dut, seed=35)
+    width = bench.width
+    prof = bench.profile(0x61, ers_max=4)
+    await bench.start(prof)
+    edges = await bench.run([beat(0, start=2)] + beats(3))
+    assert bench.out_for(edges[0])["ers"] == lanes(width, (2, width - 1))
+
+    await bench.reset(prof)
+    held = beat(0, end=5)
+    edges = await bench.run([held] * 3 + beats(10))
+    await bench.drain()
+    first = bench.out_for(edges[2])
+    assert first["valid"] and first["mark_err"] and not any(first["ers"])
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"]["rho"] == 0
+
+
+@cocotb.test()
+async def header_marks(dut):
+    """Marked header symbols take confidence 0 under ers_max above zero, and never erasures."""
+    bench = Bench(dut, seed=36)
+    width = bench.width
+    m = bench.m
+    bench.hbank_valid = 0b01
+    syms = min(63, 2 * width + 3)
+    tail = syms % width
+    bench.model.hbank_syms = (syms, 7)
+    header_beats = (syms + width - 1) // width
+    marked = bench.profile(0x71, hbank=1, ers_max=5)
+    plain = bench.profile(0x72, hbank=1)
+    await bench.start(marked)
+
+    def header_stims(commit=None):
+        # marks on symbols 2 to 6 and on the last header symbol, that burst running past it
+        # into the payload block that opens in the header's last beat
+        return ([beat(0, kind=KIND_HEADER, start=2, end=6, commit=commit)] +
+                beats(header_beats - 2) + [beat(tail, start=tail - 1)] + [beat(end=3)] +
+                beats(10) + idles(14))
+
+    for prof in (marked, plain):
+        commit = None if prof is marked else plain
+        edges = await bench.run(header_stims(commit))
+        opening = bench.out_for(edges[0])
+        closing = bench.out_for(edges[header_beats - 1])
+        assert opening["sop_kind"] == KIND_HEADER and closing["eop_kind"] == KIND_HEADER
+        assert closing["sop"] and closing["sop_kind"] == KIND_PAYLOAD
+        assert not any(opening["ers"]) and not any(closing["ers"][:tail])
+        if prof.ers_max:
+            for lane in range(2, 7):
+                assert sym_conf(opening, lane, m) == 0
+            assert sym_conf(closing, tail - 1, m) == 0
+            assert closing["ers"][tail:] == [1] * (width - tail)
+        else:
+            assert not any(closing["ers"])
+    await bench.drain()
+
+
+@cocotb.test()
+async def runs_every_depth(dut):
+    """A line burst gives every codeword of a block one run, single symbols give one codeword many."""
+    bench = Bench(dut, seed=37)
+    width = bench.width
+    await bench.start(bench.profile(0x80))
+    for ilv in (0, 1, 2):
+        depth = 1 << ilv
+        prof = bench.profile(0x81 + ilv, extra=ilv, ilv=ilv, t=8, ers_max=16)
+        # 2t symbols of each codeword from its symbol 3
+        stims, [(_, last, _)] = chain(width, [(prof.n << ilv, prof)], 5)
+        place_mark(stims, "start", 5 + 3 * depth, width)
+        place_mark(stims, "end", 5 + 3 * depth + 16 * depth - 1, width)
+        edges = await bench.run(stims + idles(2))
+        # six single symbols of codeword 0, a beat or more apart
+        more, [(_, more_last, _)] = chain(width, [(prof.n << ilv, None)], 1)
+        for index in range(1, 7):
+            place_mark(more, "start", 1 + index * depth * width, width)
+            place_mark(more, "end", 1 + index * depth * width, width)
+        more_edges = await bench.run(more + idles(2))
+        await bench.drain()
+
+        got_ilv, sets = bench.runs_for(edges[last])
+        assert got_ilv == ilv
+        for slot in range(depth):
+            assert sets[slot]["run_cnt"] == 1
+            assert sets[slot]["ers"]["runs"][0] == {"start": 3, "len": 16}
+            assert sets[slot]["ers"]["rho"] == 16
+        got_ilv, sets = bench.runs_for(more_edges[more_last])
+        assert got_ilv == ilv and sets[0]["run_cnt"] == ERS_RUNS + 1 and sets[0]["ers"]["rho"] == 6
+        assert [run["start"] for run in sets[0]["ers"]["runs"]] == [
+            index * width for index in range(1, ERS_RUNS + 1)]
+        assert all(sets[slot]["ers"]["rho"] == 0 for slot in range(1, depth))
+        assert [sets[slot]["entry"] for slot in range(depth)] == [
+            (sets[0]["entry"] + slot) % QUEUE_DEPTH for slot in range(depth)]
 
 
 BUILDS = {
