@@ -5,20 +5,27 @@ module crs_rx_front_chk
     parameter  int unsigned BEAT_SYMS = 48,
     localparam int unsigned RxInW     = BEAT_SYMS * GF_M * (1 + REL_W)
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            rst_edge_n,
-    input logic                            s_axis_rx_tvalid,
-    input logic                            s_axis_rx_tready,
-    input logic         [       RxInW-1:0] s_axis_rx_tdata,
-    input logic         [RX_IN_USER_W-1:0] s_axis_rx_tuser,
-    input crs_marks_t                      front_rx_marks_q,
-    input logic                            start_s2,
-    input logic                            rej_s2,
-    input logic                            regs_front_commit_q,
-    input crs_profile_t                    regs_front_prof_q,
-    input logic         [       TAG_W-1:0] front_regs_cur_tag_q,
-    input logic                            pend_valid_s1
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                rst_edge_n,
+    input logic                                s_axis_rx_tvalid,
+    input logic                                s_axis_rx_tready,
+    input logic             [       RxInW-1:0] s_axis_rx_tdata,
+    input logic             [RX_IN_USER_W-1:0] s_axis_rx_tuser,
+    input crs_marks_t                          front_rx_marks_q,
+    input logic                                start_s2,
+    input logic                                rej_s2,
+    input logic                                regs_front_commit_q,
+    input crs_profile_t                        regs_front_prof_q,
+    input logic             [       TAG_W-1:0] front_regs_cur_tag_q,
+    input logic                                pend_valid_s1,
+    input logic             [   BEAT_SYMS-1:0] front_rx_ers_q,
+    input logic                                accept_s1,
+    input crs_burst_marks_t                    burst_s1,
+    input logic                                accept_s2,
+    input logic                                mark_valid_s2,
+    input logic                                mark_err_s2,
+    input logic                                burst_open_s2
 );
 
   // The first evaluation in Verilator can show a clock edge at time zero on the random initial
@@ -130,6 +137,7 @@ module crs_rx_front_chk
   // open codeword as seen on the output rows
   logic         open_chk;
   crs_profile_t open_prof_chk;
+  crs_kind_e    open_kind_chk;
   logic         new_ends;
   logic         old_ends;
   logic         open_chk_d;
@@ -149,8 +157,10 @@ module crs_rx_front_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_prof_chk <= '0;
+      open_kind_chk <= KIND_PAYLOAD;
     end else if (marks.sop) begin
       open_prof_chk <= marks.sop_prof;
+      open_kind_chk <= marks.sop_kind;
     end
   end
 
@@ -171,6 +181,65 @@ module crs_rx_front_chk
   a_eop_prof_new :
   assert property (@(posedge clk) disable iff (!chk_live)
       new_ends |-> (marks.eop_prof == marks.sop_prof));
+
+  // burst marks of the beat in stage 1, against the state before it
+  localparam logic [IDX_W:0] IdxLimit = (IDX_W + 1)'(BEAT_SYMS);
+
+  crs_burst_marks_t burst;
+  logic             start_in;
+  logic             end_in;
+  logic             index_err;
+  logic             err_start_open;
+  logic             err_end_closed;
+  logic             err_open_order;
+  logic             err_closed_order;
+  logic             mark_err_d;
+
+  assign burst = burst_s1;
+  assign start_in = burst.burst_start && ({1'b0, burst.burst_start_idx} < IdxLimit);
+  assign end_in = burst.burst_end && ({1'b0, burst.burst_end_idx} < IdxLimit);
+  assign index_err = (burst.burst_start && !start_in) || (burst.burst_end && !end_in);
+  assign err_start_open = burst_open_s2 && start_in && !end_in;
+  assign err_end_closed = !burst_open_s2 && end_in && !start_in;
+  assign err_open_order = burst_open_s2 && start_in && end_in &&
+      (burst.burst_start_idx <= burst.burst_end_idx);
+  assign err_closed_order = !burst_open_s2 && start_in && end_in &&
+      (burst.burst_end_idx < burst.burst_start_idx);
+  assign mark_err_d = accept_s1 &&
+      (index_err || err_start_open || err_end_closed || err_open_order || err_closed_order);
+
+  a_marks_in_step :
+  assert property (@(posedge clk) disable iff (!chk_live) mark_valid_s2 == accept_s2);
+
+  a_marker_error :
+  assert property (@(posedge clk) disable iff (!chk_live) mark_err_d |=> mark_err_s2);
+
+  a_no_marker_error :
+  assert property (@(posedge clk) disable iff (!chk_live) !mark_err_d |=> !mark_err_s2);
+
+  a_marker_error_on_beat :
+  assert property (@(posedge clk) disable iff (!chk_live) marks.mark_err |-> marks.valid);
+
+  // erasure bits only on symbols of payload codewords with ers_max above zero
+  logic                 old_ers;
+  logic                 new_ers;
+  logic [BEAT_SYMS-1:0] ers_allowed;
+
+  assign old_ers = open_chk && (open_kind_chk == KIND_PAYLOAD) && (open_prof_chk.ers_max != '0);
+  assign new_ers = marks.sop && (marks.sop_kind == KIND_PAYLOAD) && (marks.sop_prof.ers_max != '0);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < BEAT_SYMS; lane++) begin
+      ers_allowed[lane] = (old_ers && (!old_ends || (IDX_W'(lane) <= marks.eop_idx)) &&
+          (!(marks.sop || marks.rej) || (IDX_W'(lane) < marks.sop_idx))) ||
+          (new_ers && (IDX_W'(lane) >= marks.sop_idx) &&
+          (!new_ends || (IDX_W'(lane) <= marks.eop_idx)));
+    end
+  end
+
+  a_ers_in_codewords :
+  assert property (@(posedge clk) disable iff (!chk_live)
+      marks.valid |-> ((front_rx_ers_q & ~ers_allowed) == '0));
 
   // newest commit
   // The register block holds its profile output from one commit to the next,
@@ -310,6 +379,26 @@ module crs_rx_front_chk
   cover property (@(posedge clk) disable iff (!chk_live)
       regs_front_commit_q && rx_accept && s_axis_rx_tuser[0]);
 
+  cp_burst_split :
+  cover property (@(posedge clk) disable iff (!chk_live)
+      marks.valid && old_ends && marks.sop && front_rx_ers_q[marks.eop_idx] &&
+      front_rx_ers_q[marks.sop_idx]);
+
+  cp_err_start_open :
+  cover property (@(posedge clk) disable iff (!chk_live) accept_s1 && err_start_open);
+
+  cp_err_end_closed :
+  cover property (@(posedge clk) disable iff (!chk_live) accept_s1 && err_end_closed);
+
+  cp_err_open_order :
+  cover property (@(posedge clk) disable iff (!chk_live) accept_s1 && err_open_order);
+
+  cp_err_closed_order :
+  cover property (@(posedge clk) disable iff (!chk_live) accept_s1 && err_closed_order);
+
+  cp_err_index :
+  cover property (@(posedge clk) disable iff (!chk_live) accept_s1 && index_err);
+
   cp_commit_back_to_back :
   cover property (@(posedge clk) disable iff (!chk_live) regs_front_commit_q && pend_valid_s1);
 
@@ -332,5 +421,12 @@ bind crs_rx_front crs_rx_front_chk #(
     .regs_front_commit_q (regs_front_commit_q),
     .regs_front_prof_q   (regs_front_prof_q),
     .front_regs_cur_tag_q(front_regs_cur_tag_q),
-    .pend_valid_s1       (pend_valid_s1)
+    .pend_valid_s1       (pend_valid_s1),
+    .front_rx_ers_q      (front_rx_ers_q),
+    .accept_s1           (accept_s1),
+    .burst_s1            (user_s1.burst),
+    .accept_s2           (accept_s2),
+    .mark_valid_s2       (mark_valid_s2),
+    .mark_err_s2         (mark_err_s2),
+    .burst_open_s2       (burst_open_s2)
 );
