@@ -2,8 +2,8 @@ module crs_rx_front_fv
   import crs_pkg::*;
 #(
     parameter int unsigned GF_M      = 2,
-    parameter int unsigned BEAT_SYMS = 2,
-    parameter int unsigned N_MAX     = 31
+    parameter int unsigned BEAT_SYMS = 4,
+    parameter int unsigned N_MAX     = 63
 ) (
     input logic clk,
 
@@ -58,10 +58,11 @@ module crs_rx_front_fv
     if (init_q) assume (prof_ok(regs_prof_q));
   end
 
-  logic                   tready;
-  logic       [TAG_W-1:0] cur_tag;
-  logic                   pend;
-  crs_marks_t             marks;
+  logic                       tready;
+  logic       [    TAG_W-1:0] cur_tag;
+  logic                       pend;
+  crs_marks_t                 marks;
+  logic       [BEAT_SYMS-1:0] ers;
 
   crs_rx_front #(
       .GF_M     (GF_M),
@@ -86,7 +87,11 @@ module crs_rx_front_fv
       .front_rx_hard_q         (),
       .front_rx_second_q       (),
       .front_rx_conf_q         (),
-      .front_rx_bitconf_q      ()
+      .front_rx_bitconf_q      (),
+      .front_rx_ers_q          (ers),
+      .front_ers_valid_q       (),
+      .front_ers_ilv_q         (),
+      .front_ers_cw_q          ()
   );
 
   // newest committed profile, delayed to the output row
@@ -167,6 +172,8 @@ module crs_rx_front_fv
       if (settled_q[2] && cur_tag != cur_tag_q) assert (cur_tag == newest_tag_q);
       if (entry_alloc) assert (marks.eop_entry == entry_q);
       if (marks.eop && marks.eop_kind == KIND_HEADER) assert (marks.eop_prof.ilv == '0);
+      if (marks.mark_err) assert (marks.valid);
+      if (marks.valid && !open_q && !marks.sop) assert (ers == '0);
     end
   end
 
@@ -183,6 +190,10 @@ module crs_rx_front_fv
       if (dut.start_s2 || dut.rej_s2) assert (dut.accept_s2);
       if (dut.marks_s3.sop || dut.marks_s3.rej) assert (dut.marks_s3.valid);
       if (marks.sop || marks.rej) assert (marks.valid);
+      assert (dut.mark_valid_s2 == dut.accept_s2);
+      if (dut.mark_err_s2) assert (dut.accept_s2);
+      if (dut.marks_s3.mark_err) assert (dut.marks_s3.valid);
+      if (dut.marks_s3.valid && !open_out && !dut.marks_s3.sop) assert (dut.ers_s3 == '0);
 
       // profile registers hold the newest commit
       assert (prof_ok(regs_prof_q));
