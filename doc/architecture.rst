@@ -69,6 +69,8 @@ per cycle whether a beat was accepted or not.
        an overrun) and the row of its start
    * - ``abort``, ``abort_kind``, ``abort_tag``
      - the codeword open before this row's start was aborted
+   * - ``mark_err``
+     - a burst mark of the row's beat was ignored by the order rules
 
 A block of depth I spans I·n line symbols, and the framing counters, the
 idle-cycle limit and the strobe rules treat it as one codeword. Queue entries
@@ -81,6 +83,41 @@ profile alone. ``front_rx_hard_q`` holds the hard symbols, ``front_rx_conf_q`` t
 2-bit symbol confidences, ``front_rx_bitconf_q`` the 2-bit bit confidences and
 ``front_rx_second_q`` the second-best symbols (the hard symbol with its
 least-confident bit inverted, the lowest bit index on a tie).
+
+The burst marks of the input beat are taken by ``crs_rx_marks``, which reads
+the input register and gives the beat's mark bits and marker error in stage 2,
+beside the framing state. The burst state is kept on every accepted beat,
+whatever the codeword, its kind or its profile. ``rst_n`` closes an open burst
+and ``presetn`` does not reach it. Stage 2 also knows which lanes belong to the
+codeword open before the beat and which to the one that the beat starts, so
+each side of a split beat is judged by its own profile. A mark bit acts only on
+a symbol of a codeword whose profile has ``ers_max`` above zero. On a payload
+symbol it becomes an erasure bit, and on a header symbol it sets the
+confidence of every bit of the symbol to 0 in ``front_rx_bitconf_q`` (and in no
+other output). Symbols of an aborted codeword keep their erasure bits, and
+symbols outside every codeword have none. ``crs_rx_runs`` reads the front end's
+own output rows and erasure bits and gives the runs of every payload block
+that ends normally.
+
+.. list-table:: Erasure outputs of ``crs_rx_front``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``front_rx_ers_q``
+     - W bits
+     - erasure bit of each symbol of the row, lane j in bit j, aligned with
+       ``front_rx_hard_q``
+   * - ``front_ers_valid_q``
+     - 1
+     - a block's runs, 7 cycles after the row that ends it
+   * - ``front_ers_ilv_q``
+     - ``ILV_W``
+     - interleave depth of the block
+   * - ``front_ers_cw_q``
+     - ``crs_ers_count_t`` × 4
+     - queue entry, run count, ρ and runs of codeword c in element c
 
 Profile handoff
 ---------------
@@ -299,10 +336,10 @@ Erasure units
 
 Errors-and-erasures decoding (interface specification, section
 Errors-and-erasures decoding) adds units to the front end and the hard path.
-Those below are written and tested on their own benches, and none is
-instantiated yet.
+Each is tested on its own bench. ``crs_rx_marks`` and ``crs_rx_runs`` are
+instantiated in ``crs_rx_front`` (see Receive front end).
 
-``crs_rx_marks`` will sit in the front end beside the input register. It keeps
+``crs_rx_marks`` reads the front end's input register. It keeps
 the burst state on every accepted beat and turns the beat's start and end
 marks into one mark bit per symbol, one cycle later, with a marker-error flag
 for each mark that the order rules ignore. Each lane compares its index with
@@ -323,21 +360,24 @@ values need. Its 408 products at t = 16 are folded over 11 cycles on 38
 multipliers, with a fixed latency of 12 cycles.
 
 ``crs_rx_runs`` gives ``crs_erasure`` the runs that it takes with each
-codeword's syndromes, and will sit in ``crs_rx_front`` beside the syndrome
-queue. Every accepted beat brings one mark bit per symbol with the beat's framing
-marks. The lanes are placed as in ``crs_syndrome``, so that the symbols of one
-codeword fill a segment of W/I positions in the codeword's own order, once
-under the depth of the block that closes in the beat and once under that of
-the block that opens. A span of positions is summarized by its marked count,
-its run count and its first ``ERS_RUNS`` runs. Two adjacent summaries are
-joined by adding their counts, and when the first ends on a marked symbol and
-the second starts on one, its last run is extended by the second's first run.
-Sixteen leaves of W/16 positions are joined pairwise in three stages, to
-quarters, to halves when I is 1 or 2, and to the whole beat when I is 1. The
-next stage selects each codeword's segment and turns its run starts into
-offsets in the codeword, and the last joins it to the codeword's tally, which
-an idle cycle leaves as it is. A block start replaces the tallies of the block
-before it, so both blocks of a split beat are counted.
+codeword's syndromes, and reads the output rows of ``crs_rx_front``. Every
+accepted beat brings one erasure bit per symbol with the beat's framing marks.
+The lanes are placed as in ``crs_syndrome``, so that the symbols of one codeword
+fill a segment of W/I positions in the codeword's own order, once under the
+depth of the block that closes in the beat and once under that of the block that
+opens. A span of positions is summarized by its marked count, its run count and
+its first ``ERS_RUNS`` runs. Two adjacent summaries are joined by adding their
+counts, and when the first ends on a marked symbol and the second starts on one,
+its last run is extended by the second's first run. The beat is cut into eight
+parts of W/8 positions, or four parts of W/4 when W is not a multiple of 8 (W =
+4 in the reduced build). A part of even width is joined from two leaves, each
+summarized symbol by symbol. Eight parts are joined pairwise to quarters, and
+four parts already are quarters. The next two stages join the quarters to halves
+when I is 1 or 2, and the halves to the whole beat when I is 1. The next stage
+selects each codeword's segment and turns its run starts into offsets in the
+codeword, and the last joins it to the codeword's tally, which an idle cycle
+leaves as it is. A block start replaces the tallies of the block before it, so
+both blocks of a split beat are counted.
 
 ρ, every run length and the run count saturate one above what any codeword can
 use (33 marked symbols and five runs), so that the use rule can be applied
@@ -360,7 +400,7 @@ rejected strobes give no result.
    * - ``in_ers``
      - in
      - W bits
-     - mark bit of each symbol of the beat, lane 0 in bit 0
+     - erasure bit of each symbol of the beat, lane 0 in bit 0
    * - ``out_valid_q``
      - out
      - 1
