@@ -1323,7 +1323,12 @@ async def runs_every_depth(dut):
 BUILDS = {
     "large": dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023),
     "small": dict(GF_M=8, BEAT_SYMS=16, N_MAX=255),
+    "reduced": dict(GF_M=8, BEAT_SYMS=4, N_MAX=63),
 }
+
+# the other tests place strobes and marks for beats of 16 symbols or more
+REDUCED_CASES = ["latency_and_confidence", "random_stream", "blocks_any_lane", "random_blocks",
+                 "runs_every_depth", "header_under_depth", "header_bank_hold"]
 
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
@@ -1349,5 +1354,6 @@ def test_rx_front(build):
         build_name=str(root / "build" / "front" / build),
         public="ports",
         parameters=params,
+        testcase=REDUCED_CASES if build == "reduced" else None,
         extra_env={"CRS_N_MAX": str(params["N_MAX"])},
     )
