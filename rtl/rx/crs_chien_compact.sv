@@ -1,7 +1,6 @@
 module crs_chien_compact
   import crs_pkg::*;
 #(
-    parameter  int unsigned GF_M      = 10,
     parameter  int unsigned BEAT_SYMS = 48,
     parameter  int unsigned META_W    = 1,
     localparam int unsigned SplitW    = $clog2(BEAT_SYMS + 1),
@@ -10,21 +9,17 @@ module crs_chien_compact
     input logic clk,
     input logic rst_n,
 
-    input logic                           in_live,
-    input logic [BEAT_SYMS-1:0]           in_root,
-    input logic [BEAT_SYMS-1:0][GF_M-1:0] in_odd,
-    input logic [BEAT_SYMS-1:0][GF_M-1:0] in_omega,
-    input logic [   SplitW-1:0]           in_split,
-    input logic [    ILV_W-1:0]           in_close_ilv,
-    input logic [    ILV_W-1:0]           in_open_ilv,
-    input logic [   META_W-1:0]           in_meta,
+    input logic                 in_live,
+    input logic [BEAT_SYMS-1:0] in_root,
+    input logic [   SplitW-1:0] in_split,
+    input logic [    ILV_W-1:0] in_close_ilv,
+    input logic [    ILV_W-1:0] in_open_ilv,
+    input logic [   META_W-1:0] in_meta,
 
     output logic                             out_live_q,
     output logic [   SplitW-1:0]             out_count_q,
     output logic [  ILV_MAX-1:0][SplitW-1:0] out_close_count_q,
     output logic [  ILV_MAX-1:0][SplitW-1:0] out_open_count_q,
-    output logic [BEAT_SYMS-1:0][  GF_M-1:0] out_omega_q,
-    output logic [BEAT_SYMS-1:0][  GF_M-1:0] out_odd_q,
     output logic [BEAT_SYMS-1:0][ LaneW-1:0] out_lane_q,
     output logic [   SplitW-1:0]             out_split_q,
     output logic [   META_W-1:0]             out_meta_q
@@ -44,8 +39,6 @@ module crs_chien_compact
   typedef struct packed {
     logic             valid;
     count_t           skip;
-    logic [GF_M-1:0]  omega;
-    logic [GF_M-1:0]  odd;
     logic [LaneW-1:0] lane;
   } element_t;
 
@@ -73,13 +66,11 @@ module crs_chien_compact
     end
   end
 
-  logic                         live_s2;
-  logic [      W-1:0]           root_s2;
-  logic [      W-1:0][GF_M-1:0] omega_s2;
-  logic [      W-1:0][GF_M-1:0] odd_s2;
-  logic [ SplitW-1:0]           split_s2;
-  logic [ META_W-1:0]           meta_s2;
-  logic [Classes-1:0][   W-1:0] class_s2;
+  logic                      live_s2;
+  logic [      W-1:0]        root_s2;
+  logic [ SplitW-1:0]        split_s2;
+  logic [ META_W-1:0]        meta_s2;
+  logic [Classes-1:0][W-1:0] class_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,8 +84,6 @@ module crs_chien_compact
 
   always_ff @(posedge clk) begin
     if (in_live) begin
-      omega_s2 <= in_omega;
-      odd_s2   <= in_odd;
       split_s2 <= in_split;
       meta_s2  <= in_meta;
       class_s2 <= lane_class;
@@ -158,12 +147,10 @@ module crs_chien_compact
     end
   end
 
-  logic   [     W-1:0]           root_s3;
-  count_t [     W-1:0]           skip_s3;
-  logic   [     W-1:0][GF_M-1:0] omega_s3;
-  logic   [     W-1:0][GF_M-1:0] odd_s3;
-  logic   [SplitW-1:0]           split_s3;
-  logic   [META_W-1:0]           meta_s3;
+  logic   [     W-1:0] root_s3;
+  count_t [     W-1:0] skip_s3;
+  logic   [SplitW-1:0] split_s3;
+  logic   [META_W-1:0] meta_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,8 +165,6 @@ module crs_chien_compact
   always_ff @(posedge clk) begin
     if (live_s2) begin
       skip_s3  <= skip_low;
-      omega_s3 <= omega_s2;
-      odd_s3   <= odd_s2;
       split_s3 <= split_s2;
       meta_s3  <= meta_s2;
     end
@@ -198,13 +183,11 @@ module crs_chien_compact
     skip_full = level_sum;
   end
 
-  logic                          live_s4;
-  logic   [     W-1:0]           root_s4;
-  count_t [     W-1:0]           skip_s4;
-  logic   [     W-1:0][GF_M-1:0] omega_s4;
-  logic   [     W-1:0][GF_M-1:0] odd_s4;
-  logic   [SplitW-1:0]           split_s4;
-  logic   [META_W-1:0]           meta_s4;
+  logic                live_s4;
+  logic   [     W-1:0] root_s4;
+  count_t [     W-1:0] skip_s4;
+  logic   [SplitW-1:0] split_s4;
+  logic   [META_W-1:0] meta_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,8 +202,6 @@ module crs_chien_compact
   always_ff @(posedge clk) begin
     if (live_s3) begin
       skip_s4  <= skip_full;
-      omega_s4 <= omega_s3;
-      odd_s4   <= odd_s3;
       split_s4 <= split_s3;
       meta_s4  <= meta_s3;
     end
@@ -239,13 +220,7 @@ module crs_chien_compact
     element_t [W-1:0] level_element;
     element_t [W-1:0] next_element;
     for (int unsigned lane = 0; lane < W; lane++) begin
-      level_element[lane] = '{
-          valid: root_s4[lane],
-          skip: skip_s4[lane],
-          omega: omega_s4[lane],
-          odd: odd_s4[lane],
-          lane: LaneW'(lane)
-      };
+      level_element[lane] = '{valid: root_s4[lane], skip: skip_s4[lane], lane: LaneW'(lane)};
     end
     for (int unsigned level = 0; level < Levels; level++) begin
       for (int unsigned lane = 0; lane < W; lane++) begin
@@ -282,9 +257,7 @@ module crs_chien_compact
         out_open_count_q[phase]  <= class_count_s4[ILV_MAX+phase];
       end
       for (int unsigned index = 0; index < W; index++) begin
-        out_omega_q[index] <= packed_element[index].omega;
-        out_odd_q[index]   <= packed_element[index].odd;
-        out_lane_q[index]  <= packed_element[index].lane;
+        out_lane_q[index] <= packed_element[index].lane;
       end
     end
   end

@@ -32,13 +32,15 @@ module crs_chien_errata
     input logic [ROOTS-1:0][N_W-1:0] in_root_offset,
     input logic                      in_root_end,
 
-    output logic             [POINTS-1:0]           out_valid_q,
-    output logic             [POINTS-1:0]           out_erased_q,
-    output logic             [POINTS-1:0][ N_W-1:0] out_offset_q,
-    output logic             [POINTS-1:0][GF_M-1:0] out_value_q,
-    output logic                                    out_cw_valid_q,
-    output crs_errata_fail_t                        out_cw_fail_q,
-    output logic             [ CTX_W-1:0]           out_cw_ctx_q
+    output logic             [          POINTS-1:0]           out_valid_q,
+    output logic             [          POINTS-1:0]           out_erased_q,
+    output logic             [          POINTS-1:0][ N_W-1:0] out_offset_q,
+    output logic             [          POINTS-1:0][GF_M-1:0] out_value_q,
+    output logic                                              out_cw_valid_q,
+    output crs_errata_fail_t                                  out_cw_fail_q,
+    output logic             [           CTX_W-1:0]           out_cw_ctx_q,
+    // roots taken from the root queue in the cycle before
+    output logic             [$clog2(POINTS+1)-1:0]           out_root_taken_q
 );
 
   localparam int unsigned TCap = PAR / 2;
@@ -237,8 +239,11 @@ module crs_chien_errata
   logic [  CountW:0] roots_left;
   logic [PointW-1:0] roots_now;
   logic [PointW-1:0] roots_eval;
+  logic [PointW-1:0] roots_taken;
   logic [CountW-1:0] eval_room;
+  logic              finish_ready;
   logic              finish;
+  logic              finished_q;
   logic              issue;
 
   assign head        = cw_q[cw_issue_q[SlotW-1:0]];
@@ -258,27 +263,37 @@ module crs_chien_errata
     roots_now = (roots_left > (CountW + 1)'(room)) ? room : PointW'(roots_left);
     eval_room = head.budget - points_done_q - CountW'(ers_now);
     roots_eval = (CountW'(roots_now) > eval_room) ? PointW'(eval_room) : roots_now;
-    finish = head_valid && count_known && (ers_left == CountW'(ers_now))
+    finish_ready = head_valid && count_known && (ers_left == CountW'(ers_now))
         && (roots_left == (CountW + 1)'(roots_now));
-    issue = head_valid && ((ers_now != '0) || (roots_now != '0) || finish);
+    finish = finish_ready && !finished_q;
+    issue = head_valid && !(finish_ready && finished_q) && ((ers_now != '0) || (roots_now != '0)
+        || finish);
   end
+
+  // A codeword never finishes in the cycle after another, so its flags and the next ones leave
+  // at least two cycles apart and the queue writes that follow them keep the same spacing.
+  assign roots_taken = issue ? roots_now : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cw_wr_q       <= '0;
-      cw_issue_q    <= '0;
-      cw_load_q     <= '0;
-      root_wr_q     <= '0;
-      root_rd_q     <= '0;
-      open_count_q  <= '0;
-      count_wr_q    <= '0;
-      count_rd_q    <= '0;
-      ers_done_q    <= '0;
-      roots_done_q  <= '0;
-      points_done_q <= '0;
-      started_q     <= 1'b0;
+      cw_wr_q          <= '0;
+      cw_issue_q       <= '0;
+      cw_load_q        <= '0;
+      root_wr_q        <= '0;
+      root_rd_q        <= '0;
+      open_count_q     <= '0;
+      count_wr_q       <= '0;
+      count_rd_q       <= '0;
+      ers_done_q       <= '0;
+      roots_done_q     <= '0;
+      points_done_q    <= '0;
+      started_q        <= 1'b0;
+      finished_q       <= 1'b0;
+      out_root_taken_q <= '0;
     end else begin
-      cw_wr_q   <= cw_wr_q + (SlotW + 1)'(prep_valid_q);
+      finished_q <= finish;
+      out_root_taken_q <= roots_taken;
+      cw_wr_q <= cw_wr_q + (SlotW + 1)'(prep_valid_q);
       cw_load_q <= cw_load_q + (SlotW + 1)'(load);
       root_wr_q <= root_wr_q + (RootW + 1)'(root_push);
       root_rd_q <= root_rd_q + (RootW + 1)'(issue ? roots_now : '0);

@@ -18,11 +18,15 @@ module crs_chien_forney
 
     input crs_marks_t front_chien_marks_q,
 
-    input logic                                bm_chien_valid_q,
-    input logic          [  T_MAX:0][GF_M-1:0] bm_chien_lambda_q,
-    input logic          [T_MAX-1:0][GF_M-1:0] bm_chien_omega_q,
-    input logic          [  T_W-1:0]           bm_chien_len_q,
-    input crs_hard_ctx_t                       bm_chien_ctx_q,
+    input logic                                 keq_chien_valid_q,
+    input logic         [    T_MAX:0][GF_M-1:0] keq_chien_lambda_q,
+    input logic         [    T_W-1:0]           keq_chien_len_q,
+    // a build with a lower T_LIMIT takes the 2 T_LIMIT low terms, the others being zero
+    // verilator lint_off UNUSEDSIGNAL
+    input logic         [PAR_MAX-1:0][GF_M-1:0] keq_chien_omega_q,
+    input logic         [  PAR_MAX:0][GF_M-1:0] keq_chien_gamma_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input crs_ers_ctx_t                         keq_chien_ctx_q,
 
     output logic                   chien_queue_wr_valid_q,
     output logic      [QIDX_W-1:0] chien_queue_wr_entry_q,
@@ -35,6 +39,14 @@ module crs_chien_forney
   localparam int unsigned Quarter = W / ILV_MAX;
   localparam int unsigned IlvValues = 3;
   localparam int unsigned TagBits = $clog2(TAGS);
+  localparam int unsigned Par = 2 * T_LIMIT;
+  localparam int unsigned Points = 3;
+  localparam int unsigned ErrataRoots = 2;
+  localparam int unsigned ErrataRootDepth = 1 << $clog2(Par);
+  // codewords from their solver result to their first errata position, at most one every
+  // CW_MIN_CYCLES within the replay latency and the wait after it
+  localparam int unsigned ErrataSlots = 1 << $clog2(REPLAY_LATENCY / CW_MIN_CYCLES + 8);
+  localparam int unsigned TakenW = $clog2(Points + 1);
 
   if (N_MAX > gf_order(
           GF_M
@@ -69,9 +81,7 @@ module crs_chien_forney
   typedef logic [GF_M-1:0] sym_t;
   typedef sym_t [GF_M-1:0] columns_t;
   typedef columns_t [T_LIMIT:0] lambda_columns_t;
-  typedef columns_t [T_LIMIT-1:0] omega_columns_t;
   typedef logic [T_LIMIT:0][GF_M-1:0] lambda_t;
-  typedef logic [T_LIMIT-1:0][GF_M-1:0] omega_t;
   typedef logic [LaneW-1:0] lane_idx_t;
   typedef lane_idx_t [W-1:0] lane_map_t;
   typedef logic [ILV_MAX-1:0][N_W-1:0] bases_t;
@@ -107,20 +117,11 @@ module crs_chien_forney
     return sum;
   endfunction
 
-  // one row further on, term k advances by alpha^(k W / I) and omega term k by
-  // alpha^((k + FCR) W / I)
+  // one row further on, term k advances by alpha^(k W / I)
   function automatic lambda_columns_t build_lambda_step(input int unsigned syms);
     lambda_columns_t columns;
     for (int unsigned term = 0; term <= T_LIMIT; term++) begin
       columns[term] = alpha_columns(longint'(term) * longint'(syms));
-    end
-    return columns;
-  endfunction
-
-  function automatic omega_columns_t build_omega_step(input int unsigned syms);
-    omega_columns_t columns;
-    for (int unsigned term = 0; term < T_LIMIT; term++) begin
-      columns[term] = alpha_columns((longint'(term) + longint'(FCR)) * longint'(syms));
     end
     return columns;
   endfunction
@@ -130,14 +131,6 @@ module crs_chien_forney
     stepped[0] = lambda[0];
     for (int unsigned term = 1; term <= T_LIMIT; term++) begin
       stepped[term] = apply_columns(lambda[term], columns[term]);
-    end
-    return stepped;
-  endfunction
-
-  function automatic omega_t advance_omega(input omega_t omega, input omega_columns_t columns);
-    omega_t stepped;
-    for (int unsigned term = 0; term < T_LIMIT; term++) begin
-      stepped[term] = apply_columns(omega[term], columns[term]);
     end
     return stepped;
   endfunction
@@ -181,9 +174,6 @@ module crs_chien_forney
   localparam lambda_columns_t LambdaStepFull = build_lambda_step(W);
   localparam lambda_columns_t LambdaStepHalf = build_lambda_step(W / 2);
   localparam lambda_columns_t LambdaStepQuarter = build_lambda_step(Quarter);
-  localparam omega_columns_t OmegaStepFull = build_omega_step(W);
-  localparam omega_columns_t OmegaStepHalf = build_omega_step(W / 2);
-  localparam omega_columns_t OmegaStepQuarter = build_omega_step(Quarter);
   localparam lane_map_t [IlvValues-1:0] PosToLane = '{
       pos_to_lane(2),
       pos_to_lane(1),
@@ -212,7 +202,7 @@ module crs_chien_forney
       .clk                 (clk),
       .rst_n               (rst_n),
       .in_marks            (front_chien_marks_q),
-      .in_lookup_row       (bm_chien_ctx_q.start_row),
+      .in_lookup_row       (keq_chien_ctx_q.hard.start_row),
       .out_lookup_sop_idx_d(lookup_sop_idx),
       .out_valid_q         (valid_s0),
       .out_sop_q           (sop_s0),
@@ -223,11 +213,15 @@ module crs_chien_forney
       .out_row_q           (row_s0)
   );
 
+  // erasures in use
+  logic [ERS_CNT_W-1:0] keq_rho;
+
+  assign keq_rho = keq_chien_ctx_q.flags.used ? keq_chien_ctx_q.ers.rho : '0;
+
   // solver results of the next block with their starting values, in slot order
   logic                                 head_pop;
   logic                                 head_valid;
   lambda_t       [ILV_MAX-1:0]          head_lambda;
-  omega_t        [ILV_MAX-1:0]          head_omega;
   crs_hard_ctx_t [ILV_MAX-1:0]          head_ctx;
   logic          [ILV_MAX-1:0][T_W-1:0] head_deg;
   logic          [ILV_MAX-1:0]          head_prefail;
@@ -236,22 +230,20 @@ module crs_chien_forney
       .GF_M     (GF_M),
       .BEAT_SYMS(W),
       .GF_POLY  (GF_POLY),
-      .FCR      (FCR),
       .T_LIMIT  (T_LIMIT),
       .LATENCY  (REPLAY_LATENCY)
   ) u_start (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (bm_chien_valid_q),
-      .in_lambda    (bm_chien_lambda_q),
-      .in_omega     (bm_chien_omega_q),
-      .in_len       (bm_chien_len_q),
-      .in_ctx       (bm_chien_ctx_q),
+      .in_valid     (keq_chien_valid_q),
+      .in_lambda    (keq_chien_lambda_q),
+      .in_len       (keq_chien_len_q),
+      .in_rho       (keq_rho),
+      .in_ctx       (keq_chien_ctx_q.hard),
       .in_sop_idx   (lookup_sop_idx),
       .in_pop       (head_pop),
       .out_valid_q  (head_valid),
       .out_lambda_q (head_lambda),
-      .out_omega_q  (head_omega),
       .out_ctx_q    (head_ctx),
       .out_deg_q    (head_deg),
       .out_prefail_q(head_prefail)
@@ -262,7 +254,6 @@ module crs_chien_forney
   logic    [  ILV_W-1:0] open_ilv;
   logic    [ SLOT_W-1:0] open_phase;
   lambda_t [ILV_MAX-1:0] open_lambda;
-  omega_t  [ILV_MAX-1:0] open_omega;
   logic    [ILV_MAX-1:0] open_prefail;
   bases_t                open_base;
 
@@ -277,7 +268,6 @@ module crs_chien_forney
     for (int unsigned phase = 0; phase < ILV_MAX; phase++) begin
       slot = (SLOT_W'(phase) - open_phase) & phase_mask(open_ilv);
       open_lambda[phase] = head_lambda[slot];
-      open_omega[phase] = head_omega[slot];
       open_prefail[phase] = head_prefail[slot];
       open_base[phase] = N_W'(0) - N_W'(sop_idx_s0 >> open_ilv) - N_W'(SLOT_W'(phase) < open_phase);
     end
@@ -292,7 +282,6 @@ module crs_chien_forney
   logic    [TagBits-1:0] tag_next_q;
   bases_t                active_base_q;
   lambda_t [ILV_MAX-1:0] active_lambda_q;
-  omega_t  [ILV_MAX-1:0] active_omega_q;
 
   logic                  close_live;
   logic                  close_end;
@@ -305,7 +294,6 @@ module crs_chien_forney
   logic                  active_step;
   logic    [  ILV_W-1:0] step_ilv;
   lambda_t [ILV_MAX-1:0] step_lambda;
-  omega_t  [ILV_MAX-1:0] step_omega;
 
   assign close_live = active_valid_q && valid_s0;
   assign close_end = close_live && eop_s0;
@@ -342,26 +330,15 @@ module crs_chien_forney
 
   for (genvar phase = 0; phase < ILV_MAX; phase++) begin : g_step
     lambda_t lambda;
-    omega_t  omega;
 
     assign lambda = open ? open_lambda[phase] : active_lambda_q[phase];
-    assign omega  = open ? open_omega[phase] : active_omega_q[phase];
 
     if (phase == 0) begin : g_any_depth
       always_comb begin
         unique case (step_ilv)
-          2'd0: begin
-            step_lambda[phase] = advance_lambda(lambda, LambdaStepFull);
-            step_omega[phase]  = advance_omega(omega, OmegaStepFull);
-          end
-          2'd1: begin
-            step_lambda[phase] = advance_lambda(lambda, LambdaStepHalf);
-            step_omega[phase]  = advance_omega(omega, OmegaStepHalf);
-          end
-          default: begin
-            step_lambda[phase] = advance_lambda(lambda, LambdaStepQuarter);
-            step_omega[phase]  = advance_omega(omega, OmegaStepQuarter);
-          end
+          2'd0: step_lambda[phase] = advance_lambda(lambda, LambdaStepFull);
+          2'd1: step_lambda[phase] = advance_lambda(lambda, LambdaStepHalf);
+          default: step_lambda[phase] = advance_lambda(lambda, LambdaStepQuarter);
         endcase
       end
     end else if (phase == 1) begin : g_two_or_four
@@ -370,21 +347,14 @@ module crs_chien_forney
       ) : advance_lambda(
           lambda, LambdaStepQuarter
       );
-      assign step_omega[phase] = (step_ilv == 2'd1) ? advance_omega(
-          omega, OmegaStepHalf
-      ) : advance_omega(
-          omega, OmegaStepQuarter
-      );
     end else begin : g_four
       assign step_lambda[phase] = advance_lambda(lambda, LambdaStepQuarter);
-      assign step_omega[phase]  = advance_omega(omega, OmegaStepQuarter);
     end
   end
 
   always_ff @(posedge clk) begin
     if (active_step) begin
       active_lambda_q <= step_lambda;
-      active_omega_q  <= step_omega;
     end
   end
 
@@ -419,57 +389,45 @@ module crs_chien_forney
 
   // evaluators, each quarter of a bank fed by the locator of one phase
   lambda_t [ILV_MAX-1:0] close_quarter_lambda;
-  omega_t  [ILV_MAX-1:0] close_quarter_omega;
   lambda_t [ILV_MAX-1:0] open_quarter_lambda;
-  omega_t  [ILV_MAX-1:0] open_quarter_omega;
 
   always_comb begin
     for (int unsigned quarter = 0; quarter < ILV_MAX; quarter++) begin
       close_quarter_lambda[quarter] = active_lambda_q[quarter_phase(active_ilv_q, quarter)];
-      close_quarter_omega[quarter]  = active_omega_q[quarter_phase(active_ilv_q, quarter)];
       open_quarter_lambda[quarter]  = open_lambda[quarter_phase(open_ilv, quarter)];
-      open_quarter_omega[quarter]   = open_omega[quarter_phase(open_ilv, quarter)];
     end
   end
 
   logic [W-1:0][GF_M-1:0] close_even_s1;
   logic [W-1:0][GF_M-1:0] close_odd_s1;
-  logic [W-1:0][GF_M-1:0] close_omega_s1;
   logic [W-1:0][GF_M-1:0] open_even_s1;
   logic [W-1:0][GF_M-1:0] open_odd_s1;
-  logic [W-1:0][GF_M-1:0] open_omega_s1;
 
   for (genvar pos = 0; pos < W; pos++) begin : g_pos
     crs_chien_lane #(
         .GF_M   (GF_M),
         .GF_POLY(GF_POLY),
-        .FCR    (FCR),
         .LANE   (pos),
         .T_LIMIT(T_LIMIT)
     ) u_close (
-        .clk        (clk),
-        .in_en      (close_live),
-        .in_lambda  (close_quarter_lambda[pos/Quarter]),
-        .in_omega   (close_quarter_omega[pos/Quarter]),
-        .out_even_q (close_even_s1[pos]),
-        .out_odd_q  (close_odd_s1[pos]),
-        .out_omega_q(close_omega_s1[pos])
+        .clk       (clk),
+        .in_en     (close_live),
+        .in_lambda (close_quarter_lambda[pos/Quarter]),
+        .out_even_q(close_even_s1[pos]),
+        .out_odd_q (close_odd_s1[pos])
     );
 
     crs_chien_lane #(
         .GF_M   (GF_M),
         .GF_POLY(GF_POLY),
-        .FCR    (FCR),
         .LANE   (pos),
         .T_LIMIT(T_LIMIT)
     ) u_open (
-        .clk        (clk),
-        .in_en      (open),
-        .in_lambda  (open_quarter_lambda[pos/Quarter]),
-        .in_omega   (open_quarter_omega[pos/Quarter]),
-        .out_even_q (open_even_s1[pos]),
-        .out_odd_q  (open_odd_s1[pos]),
-        .out_omega_q(open_omega_s1[pos])
+        .clk       (clk),
+        .in_en     (open),
+        .in_lambda (open_quarter_lambda[pos/Quarter]),
+        .out_even_q(open_even_s1[pos]),
+        .out_odd_q (open_odd_s1[pos])
     );
   end
 
@@ -510,11 +468,9 @@ module crs_chien_forney
   end
 
   // roots by evaluator, then back in lane order
-  logic [W-1:0]           close_root_s1;
-  logic [W-1:0]           open_root_s1;
-  logic [W-1:0]           root_s1;
-  logic [W-1:0][GF_M-1:0] odd_s1;
-  logic [W-1:0][GF_M-1:0] omega_s1;
+  logic [W-1:0] close_root_s1;
+  logic [W-1:0] open_root_s1;
+  logic [W-1:0] root_s1;
 
   always_comb begin
     lane_idx_t pos;
@@ -529,18 +485,14 @@ module crs_chien_forney
           2'd1: pos = LaneToPos[1][lane];
           default: pos = LaneToPos[2][lane];
         endcase
-        root_s1[lane]  = close_root_s1[pos];
-        odd_s1[lane]   = close_odd_s1[pos];
-        omega_s1[lane] = close_omega_s1[pos];
+        root_s1[lane] = close_root_s1[pos];
       end else begin
         unique case (meta_s1.open_ilv)
           2'd0: pos = LaneToPos[0][lane];
           2'd1: pos = LaneToPos[1][lane];
           default: pos = LaneToPos[2][lane];
         endcase
-        root_s1[lane]  = open_root_s1[pos];
-        odd_s1[lane]   = open_odd_s1[pos];
-        omega_s1[lane] = open_omega_s1[pos];
+        root_s1[lane] = open_root_s1[pos];
       end
     end
   end
@@ -550,14 +502,11 @@ module crs_chien_forney
   logic  [ SplitW-1:0]             count_s5;
   logic  [ILV_MAX-1:0][SplitW-1:0] close_count_s5;
   logic  [ILV_MAX-1:0][SplitW-1:0] open_count_s5;
-  logic  [      W-1:0][  GF_M-1:0] root_omega_s5;
-  logic  [      W-1:0][  GF_M-1:0] root_odd_s5;
   logic  [      W-1:0][ LaneW-1:0] root_lane_s5;
   logic  [ SplitW-1:0]             split_s5;
   meta_t                           meta_s5;
 
   crs_chien_compact #(
-      .GF_M     (GF_M),
       .BEAT_SYMS(W),
       .META_W   ($bits(meta_t))
   ) u_compact (
@@ -565,8 +514,6 @@ module crs_chien_forney
       .rst_n            (rst_n),
       .in_live          (live_s1),
       .in_root          (root_s1),
-      .in_odd           (odd_s1),
-      .in_omega         (omega_s1),
       .in_split         (split_s1),
       .in_close_ilv     (meta_s1.close_ilv),
       .in_open_ilv      (meta_s1.open_ilv),
@@ -575,91 +522,157 @@ module crs_chien_forney
       .out_count_q      (count_s5),
       .out_close_count_q(close_count_s5),
       .out_open_count_q (open_count_s5),
-      .out_omega_q      (root_omega_s5),
-      .out_odd_q        (root_odd_s5),
       .out_lane_q       (root_lane_s5),
       .out_split_q      (split_s5),
       .out_meta_q       (meta_s5)
   );
 
-  // root queue, inverters and error values
-  logic [PICKS-1:0]              value_valid;
-  logic [PICKS-1:0][TagBits-1:0] value_tag;
-  logic [PICKS-1:0][    N_W-1:0] value_offset;
-  logic [PICKS-1:0][   GF_M-1:0] value;
-
-  crs_chien_roots #(
-      .GF_M     (GF_M),
-      .GF_POLY  (GF_POLY),
-      .BEAT_SYMS(W),
-      .TAG_BITS (TagBits),
-      .T_LIMIT  (T_LIMIT),
-      .PICKS    (PICKS)
-  ) u_roots (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_live       (live_s5),
-      .in_count      (count_s5),
-      .in_omega      (root_omega_s5),
-      .in_odd        (root_odd_s5),
-      .in_lane       (root_lane_s5),
-      .in_split      (split_s5),
-      .in_close_ilv  (meta_s5.close_ilv),
-      .in_open_ilv   (meta_s5.open_ilv),
-      .in_close_phase(meta_s5.close_phase),
-      .in_open_phase (meta_s5.open_phase),
-      .in_close_base (meta_s5.close_base),
-      .in_open_base  (meta_s5.open_base),
-      .in_close_tag  (meta_s5.close_tag),
-      .in_open_tag   (meta_s5.open_tag),
-      .out_valid_q   (value_valid),
-      .out_tag_q     (value_tag),
-      .out_offset_q  (value_offset),
-      .out_value_q   (value)
-  );
-
-  // descriptors
-  crs_profile_t [ILV_MAX-1:0]             head_prof;
-  logic         [ILV_MAX-1:0][QIDX_W-1:0] head_entry;
+  // roots regrouped by codeword for the errata values
+  logic [    ILV_MAX-1:0][QIDX_W-1:0] head_entry;
+  logic [ErrataRoots-1:0]             errata_root_valid;
+  logic [ErrataRoots-1:0][   N_W-1:0] errata_root_offset;
+  logic                               errata_root_end;
+  logic [     TakenW-1:0]             errata_taken;
+  logic                               search_end_valid;
+  logic [     QIDX_W-1:0]             search_end_entry;
+  logic                               search_end_fail;
 
   always_comb begin
     for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
-      head_prof[slot]  = head_ctx[slot].prof;
       head_entry[slot] = head_ctx[slot].entry;
     end
   end
 
+  assign search_end_valid = errata_root_end;
+
+  crs_chien_roots #(
+      .BEAT_SYMS (W),
+      .TAG_BITS  (TagBits),
+      .T_LIMIT   (T_LIMIT),
+      .PICKS     (PICKS),
+      .ROOTS     (ErrataRoots),
+      .ROOT_DEPTH(ErrataRootDepth),
+      .TAKEN_W   (TakenW)
+  ) u_roots (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_ctx_wr        (open),
+      .in_ctx_tag       (tag_next_q),
+      .in_ctx_ilv       (open_ilv),
+      .in_ctx_entry     (head_entry),
+      .in_ctx_deg       (head_deg),
+      .in_ctx_prefail   (head_prefail),
+      .in_live          (live_s5),
+      .in_count         (count_s5),
+      .in_lane          (root_lane_s5),
+      .in_split         (split_s5),
+      .in_close_end     (meta_s5.close_end),
+      .in_open          (meta_s5.open),
+      .in_close_ilv     (meta_s5.close_ilv),
+      .in_open_ilv      (meta_s5.open_ilv),
+      .in_close_phase   (meta_s5.close_phase),
+      .in_open_phase    (meta_s5.open_phase),
+      .in_close_base    (meta_s5.close_base),
+      .in_open_base     (meta_s5.open_base),
+      .in_close_tag     (meta_s5.close_tag),
+      .in_open_tag      (meta_s5.open_tag),
+      .in_close_count   (close_count_s5),
+      .in_open_count    (open_count_s5),
+      .in_taken         (errata_taken),
+      .out_root_valid_q (errata_root_valid),
+      .out_root_offset_q(errata_root_offset),
+      .out_root_end_q   (errata_root_end),
+      .out_end_entry_q  (search_end_entry),
+      .out_end_fail_q   (search_end_fail)
+  );
+
+  // values at the error roots and the erasures, with the solver result as the codeword's input
+  typedef struct packed {
+    crs_ers_flags_t    flags;
+    crs_profile_t      prof;
+    logic [QIDX_W-1:0] entry;
+  } errata_ctx_t;
+
+  crs_ers_in_t                             errata_ers;
+  errata_ctx_t                             errata_ctx;
+  logic             [Points-1:0]           value_valid;
+  // erased positions are told apart by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [Points-1:0]           value_erased;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             [Points-1:0][ N_W-1:0] value_offset;
+  logic             [Points-1:0][GF_M-1:0] value;
+  logic                                    value_cw_valid;
+  crs_errata_fail_t                        value_cw_fail;
+  errata_ctx_t                             value_cw_ctx;
+
+  assign errata_ers = '{
+          n: keq_chien_ctx_q.hard.prof.n,
+          t: keq_chien_ctx_q.hard.prof.t,
+          used: keq_chien_ctx_q.flags.used,
+          ers: keq_chien_ctx_q.ers
+      };
+  assign errata_ctx = '{
+          flags: keq_chien_ctx_q.flags,
+          prof: keq_chien_ctx_q.hard.prof,
+          entry: keq_chien_ctx_q.hard.entry
+      };
+
+  crs_chien_errata #(
+      .GF_M      (GF_M),
+      .GF_POLY   (GF_POLY),
+      .FCR       (FCR),
+      .PAR       (Par),
+      .POINTS    (Points),
+      .ROOTS     (ErrataRoots),
+      .SLOTS     (ErrataSlots),
+      .ROOT_DEPTH(ErrataRootDepth),
+      .CTX_W     ($bits(errata_ctx_t))
+  ) u_errata (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_cw_valid     (keq_chien_valid_q),
+      .in_cw_omega     (keq_chien_omega_q[Par-1:0]),
+      .in_cw_gamma     (keq_chien_gamma_q[Par:0]),
+      .in_cw_lambda    (keq_chien_lambda_q),
+      .in_cw_ers       (errata_ers),
+      .in_cw_ctx       (errata_ctx),
+      .in_root_valid   (errata_root_valid),
+      .in_root_offset  (errata_root_offset),
+      .in_root_end     (errata_root_end),
+      .out_valid_q     (value_valid),
+      .out_erased_q    (value_erased),
+      .out_offset_q    (value_offset),
+      .out_value_q     (value),
+      .out_cw_valid_q  (value_cw_valid),
+      .out_cw_fail_q   (value_cw_fail),
+      .out_cw_ctx_q    (value_cw_ctx),
+      .out_root_taken_q(errata_taken)
+  );
+
+  // descriptors
   crs_chien_desc #(
-      .GF_M     (GF_M),
-      .BEAT_SYMS(W),
-      .TAG_BITS (TagBits),
-      .T_LIMIT  (T_LIMIT),
-      .PICKS    (PICKS)
+      .GF_M   (GF_M),
+      .T_LIMIT(T_LIMIT),
+      .POINTS (Points),
+      .DEPTH  (ErrataSlots)
   ) u_desc (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .in_ctx_wr         (open),
-      .in_ctx_tag        (tag_next_q),
-      .in_ctx_ilv        (open_ilv),
-      .in_ctx_prof       (head_prof),
-      .in_ctx_entry      (head_entry),
-      .in_ctx_deg        (head_deg),
-      .in_ctx_prefail    (head_prefail),
-      .in_row_live       (live_s5),
-      .in_row_close_end  (meta_s5.close_end),
-      .in_row_open       (meta_s5.open),
-      .in_row_close_ilv  (meta_s5.close_ilv),
-      .in_row_close_phase(meta_s5.close_phase),
-      .in_row_close_tag  (meta_s5.close_tag),
-      .in_row_close_count(close_count_s5),
-      .in_row_open_count (open_count_s5),
-      .in_valid          (value_valid),
-      .in_tag            (value_tag),
-      .in_offset         (value_offset),
-      .in_value          (value),
-      .out_valid_q       (chien_queue_wr_valid_q),
-      .out_entry_q       (chien_queue_wr_entry_q),
-      .out_desc_q        (chien_queue_wr_desc_q)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_end_valid(search_end_valid),
+      .in_end_entry(search_end_entry),
+      .in_end_fail (search_end_fail),
+      .in_valid    (value_valid),
+      .in_offset   (value_offset),
+      .in_value    (value),
+      .in_cw_valid (value_cw_valid),
+      .in_cw_fail  (value_cw_fail),
+      .in_cw_flags (value_cw_ctx.flags),
+      .in_cw_prof  (value_cw_ctx.prof),
+      .in_cw_entry (value_cw_ctx.entry),
+      .out_valid_q (chien_queue_wr_valid_q),
+      .out_entry_q (chien_queue_wr_entry_q),
+      .out_desc_q  (chien_queue_wr_desc_q)
   );
 
 endmodule

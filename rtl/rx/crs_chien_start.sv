@@ -5,7 +5,6 @@ module crs_chien_start
     parameter int unsigned GF_M      = 10,
     parameter int unsigned BEAT_SYMS = 48,
     parameter int unsigned GF_POLY   = 32'h409,
-    parameter int unsigned FCR       = 1,
     parameter int unsigned T_LIMIT   = T_MAX,
     // rows from a mark to its replay
     parameter int unsigned LATENCY   = HARD_LATENCY
@@ -13,23 +12,20 @@ module crs_chien_start
     input logic clk,
     input logic rst_n,
 
-    input logic                                in_valid,
-    input logic          [  T_MAX:0][GF_M-1:0] in_lambda,
-    // verilator lint_off UNUSEDSIGNAL
-    // a build with a lower T_LIMIT leaves the upper terms unused
-    input logic          [T_MAX-1:0][GF_M-1:0] in_omega,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic          [  T_W-1:0]           in_len,
-    input crs_hard_ctx_t                       in_ctx,
-    input logic          [IDX_W-1:0]           in_sop_idx,
+    input logic                                    in_valid,
+    input logic          [      T_MAX:0][GF_M-1:0] in_lambda,
+    input logic          [      T_W-1:0]           in_len,
+    // erasures in use, zero when there are none
+    input logic          [ERS_CNT_W-1:0]           in_rho,
+    input crs_hard_ctx_t                           in_ctx,
+    input logic          [    IDX_W-1:0]           in_sop_idx,
 
-    input  logic                                               in_pop,
-    output logic                                               out_valid_q,
-    output logic          [ILV_MAX-1:0][  T_LIMIT:0][GF_M-1:0] out_lambda_q,
-    output logic          [ILV_MAX-1:0][T_LIMIT-1:0][GF_M-1:0] out_omega_q,
-    output crs_hard_ctx_t [ILV_MAX-1:0]                        out_ctx_q,
-    output logic          [ILV_MAX-1:0][    T_W-1:0]           out_deg_q,
-    output logic          [ILV_MAX-1:0]                        out_prefail_q
+    input  logic                                             in_pop,
+    output logic                                             out_valid_q,
+    output logic          [ILV_MAX-1:0][T_LIMIT:0][GF_M-1:0] out_lambda_q,
+    output crs_hard_ctx_t [ILV_MAX-1:0]                      out_ctx_q,
+    output logic          [ILV_MAX-1:0][  T_W-1:0]           out_deg_q,
+    output logic          [ILV_MAX-1:0]                      out_prefail_q
 );
 
   localparam int unsigned Depth = LATENCY / CW_MIN_CYCLES + 2;
@@ -39,7 +35,7 @@ module crs_chien_start
   localparam int unsigned ExpLowW = 5;
   localparam int unsigned ExpHighW = ExpW - ExpLowW;
   localparam int unsigned Pow2Count = $clog2(T_LIMIT) + 1;
-  localparam longint Order = longint'(gf_order(GF_M));
+  localparam int unsigned BoundW = T_W + 2;
 
   localparam int unsigned IlvValues = 3;
 
@@ -50,11 +46,10 @@ module crs_chien_start
   typedef sym_t [(1<<ExpHighW)-1:0] high_table_t;
 
   typedef struct packed {
-    logic [T_LIMIT:0][GF_M-1:0]   lambda;
-    logic [T_LIMIT-1:0][GF_M-1:0] omega;
-    crs_hard_ctx_t                ctx;
-    logic [T_W-1:0]               deg;
-    logic                         prefail;
+    logic [T_LIMIT:0][GF_M-1:0] lambda;
+    crs_hard_ctx_t              ctx;
+    logic [T_W-1:0]             deg;
+    logic                       prefail;
   } entry_t;
 
   function automatic columns_t frobenius_columns(input int unsigned power);
@@ -135,11 +130,8 @@ module crs_chien_start
   endfunction
 
   localparam phase_offsets_t [IlvValues-1:0] PhaseOffsets = build_phase_offsets();
-  localparam longint FcrMod = longint'(FCR) % Order;
   localparam low_table_t BetaLow = build_low_table(1);
   localparam high_table_t BetaHigh = build_high_table(1);
-  localparam low_table_t GammaLow = build_low_table(FcrMod);
-  localparam high_table_t GammaHigh = build_high_table(FcrMod);
   localparam columns_t [Pow2Count-1:0] Pow2Columns = build_pow2_columns();
 
   // stage valids
@@ -157,11 +149,7 @@ module crs_chien_start
   logic   [     ExpW-1:0] exponent_s1;
   sym_t                   beta_low_s2;
   sym_t                   beta_high_s2;
-  sym_t                   gamma_low_s2;
-  sym_t                   gamma_high_s2;
   sym_t                   beta_s3;
-  sym_t                   gamma_s3;
-  sym_t   [  T_LIMIT-1:0] omega_s4;
   sym_t   [Pow2Count-1:0] pow2_s4;
   sym_t   [    T_LIMIT:1] pow_s5;
   sym_t   [    T_LIMIT:1] pow_s6;
@@ -169,6 +157,7 @@ module crs_chien_start
 
   logic   [      T_W-1:0] in_deg;
   logic                   in_lambda_zero;
+  logic                   in_over_bound;
   logic                   in_over_limit;
 
   // degree of lambda
@@ -183,9 +172,13 @@ module crs_chien_start
     end
   end
 
-  // a build with fewer locator terms fails every locator of a higher degree
+  // the errors and erasures together fit the checks, 2 deg + rho <= 2t
+  assign in_over_bound = (BoundW'(in_deg) * 2 + BoundW'(in_rho)) > BoundW'(in_ctx.prof.t) * 2;
+
+  // a build with fewer terms fails every codeword whose errata need more
   if (T_LIMIT < T_MAX) begin : g_limit
-    assign in_over_limit = in_deg > T_W'(T_LIMIT);
+    assign in_over_limit = (in_deg > T_W'(T_LIMIT)) ||
+        ((T_W + 1)'(in_deg) + (T_W + 1)'(in_rho) > (T_W + 1)'(2 * T_LIMIT));
   end else begin : g_no_limit
     assign in_over_limit = 1'b0;
   end
@@ -212,11 +205,9 @@ module crs_chien_start
   always_ff @(posedge clk) begin
     if (in_valid) begin
       entry_s1.lambda <= in_lambda[T_LIMIT:0];
-      entry_s1.omega <= in_omega[T_LIMIT-1:0];
       entry_s1.ctx <= in_ctx;
       entry_s1.deg <= in_deg;
-      entry_s1.prefail <= (in_len > in_ctx.prof.t) || in_lambda_zero || (in_deg != in_len) ||
-          in_over_limit;
+      entry_s1.prefail <= in_lambda_zero || (in_deg != in_len) || in_over_bound || in_over_limit;
       sop_idx_s1 <= in_sop_idx;
     end
   end
@@ -247,29 +238,23 @@ module crs_chien_start
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      beta_low_s2   <= BetaLow[exponent_s1[ExpLowW-1:0]];
-      beta_high_s2  <= BetaHigh[exponent_s1[ExpW-1:ExpLowW]];
-      gamma_low_s2  <= GammaLow[exponent_s1[ExpLowW-1:0]];
-      gamma_high_s2 <= GammaHigh[exponent_s1[ExpW-1:ExpLowW]];
+      beta_low_s2  <= BetaLow[exponent_s1[ExpLowW-1:0]];
+      beta_high_s2 <= BetaHigh[exponent_s1[ExpW-1:ExpLowW]];
     end
   end
 
-  // beta, and gamma = beta^FCR
+  // beta
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      beta_s3  <= mul(beta_low_s2, beta_high_s2);
-      gamma_s3 <= mul(gamma_low_s2, gamma_high_s2);
+      beta_s3 <= mul(beta_low_s2, beta_high_s2);
     end
   end
 
-  // powers of two of beta, and omega scaled by gamma
+  // powers of two of beta
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       for (int unsigned shift = 0; shift < Pow2Count; shift++) begin
         pow2_s4[shift] <= apply_columns(beta_s3, Pow2Columns[shift]);
-      end
-      for (int unsigned term = 0; term < T_LIMIT; term++) begin
-        omega_s4[term] <= mul(entry_s1.omega[term], gamma_s3);
       end
     end
   end
@@ -299,15 +284,11 @@ module crs_chien_start
     end
   end
 
-  // starting values lambda_k beta^k and omega_k beta^(k + FCR)
+  // starting values lambda_k beta^k
   always_comb begin
     start_entry = entry_s1;
     for (int unsigned term = 1; term <= T_LIMIT; term++) begin
       start_entry.lambda[term] = mul(entry_s1.lambda[term], pow_s6[term]);
-    end
-    start_entry.omega[0] = omega_s4[0];
-    for (int unsigned term = 1; term < T_LIMIT; term++) begin
-      start_entry.omega[term] = mul(omega_s4[term], pow_s6[term]);
     end
   end
 
@@ -379,7 +360,6 @@ module crs_chien_start
   always_comb begin
     for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
       out_lambda_q[slot]  = head_entry_q[slot].lambda;
-      out_omega_q[slot]   = head_entry_q[slot].omega;
       out_ctx_q[slot]     = head_entry_q[slot].ctx;
       out_deg_q[slot]     = head_entry_q[slot].deg;
       out_prefail_q[slot] = head_entry_q[slot].prefail;
