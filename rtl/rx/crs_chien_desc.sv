@@ -103,9 +103,7 @@ module crs_chien_desc
   end
 
   always_ff @(posedge clk) begin
-    if (in_cw_valid) begin
-      corr_q <= '0;
-    end else begin
+    if (|in_valid) begin
       corr_q <= corr_next;
     end
   end
@@ -124,7 +122,9 @@ module crs_chien_desc
     if (!fail) begin
       desc.ncorr = count_next;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        desc.corr[slot] = corr_next[slot];
+        if (CORR_CNT_W'(slot) < count_next) begin
+          desc.corr[slot] = corr_next[slot];
+        end
       end
     end
   end

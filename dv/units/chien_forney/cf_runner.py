@@ -12,6 +12,9 @@ SOURCES = [
     RTL_ROOT / "rtl/pkg/crs_pkg.sv",
     RTL_ROOT / "rtl/pkg/crs_gf_pkg.sv",
     RTL_ROOT / "rtl/common/crs_gf_inv.sv",
+    RTL_ROOT / "rtl/rx/crs_erasure_pow.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_errata_horner.sv",
+    RTL_ROOT / "rtl/rx/crs_chien_errata.sv",
     RTL_ROOT / "rtl/rx/crs_chien_replay.sv",
     RTL_ROOT / "rtl/rx/crs_chien_start.sv",
     RTL_ROOT / "rtl/rx/crs_chien_lane.sv",
@@ -19,6 +22,7 @@ SOURCES = [
     RTL_ROOT / "rtl/rx/crs_chien_roots.sv",
     RTL_ROOT / "rtl/rx/crs_chien_desc.sv",
     RTL_ROOT / "rtl/rx/crs_chien_forney.sv",
+    RTL_ROOT / "rtl/chk/crs_chien_errata_chk.sv",
     RTL_ROOT / "rtl/chk/crs_chien_forney_chk.sv",
 ]
 

@@ -3,21 +3,23 @@ from dataclasses import dataclass, field
 import galois
 import reedsolo
 
+from units.crs_structs import CORR_MAX, DESC, ERS_CTX, unpack
+from units.crs_structs import pack as pack_struct
+
 # crs_pkg structs, first field in the most significant bits
-PROFILE_FIELDS = [("ilv", 2), ("tag", 8), ("hbank", 2), ("soft_en", 1), ("eta", 3), ("t", 5), ("k", 10),
+PROFILE_FIELDS = [("ers_max", 6), ("ilv", 2), ("tag", 8), ("hbank", 2), ("soft_en", 1), ("eta", 3), ("t", 5), ("k", 10),
                   ("n", 10)]
 PROFILE_W = sum(w for _, w in PROFILE_FIELDS)
-MARKS_FIELDS = [("row", 10), ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6),
+MARKS_FIELDS = [("mark_err", 1), ("row", 10), ("valid", 1), ("sop", 1), ("rej", 1), ("sop_idx", 6),
                 ("sop_kind", 1), ("sop_prof", PROFILE_W), ("eop", 1), ("eop_idx", 6),
                 ("eop_kind", 1), ("eop_overrun", 1), ("eop_entry", 8), ("eop_start_row", 10),
                 ("eop_prof", PROFILE_W), ("abort", 1), ("abort_kind", 1), ("abort_tag", 8)]
-CTX_FIELDS = [("prof", PROFILE_W), ("slot", 2), ("entry", 8), ("start_row", 10)]
 T_MAX = 16
-CORR_MAX = 21
-CORR_W = 20
+PAR_MAX = 2 * T_MAX
+ERS_RUNS = 4
 ROWS = 1024
 # queue write of a codeword after its block's end row
-WRITE_DELAY_MAX = 220
+WRITE_DELAY_MAX = 300
 
 
 def pack(fields, values):
@@ -38,18 +40,32 @@ def pack_profile(prof):
 
 
 def unpack_desc(word):
-    """crs_desc_t: prof, fail, rescued, lowconf, ncorr, corr[CORR_MAX-1:0]."""
-    corr = []
-    for i in range(CORR_MAX):
-        item = (word >> (i * CORR_W)) & ((1 << CORR_W) - 1)
-        corr.append((item >> 10, item & 0x3FF))
-    base = CORR_MAX * CORR_W
-    return dict(corr=corr,
-                ncorr=(word >> base) & 0x1F,
-                lowconf=(word >> (base + 5)) & 1,
-                rescued=(word >> (base + 6)) & 1,
-                fail=(word >> (base + 7)) & 1,
-                prof=(word >> (base + 8)) & ((1 << PROFILE_W) - 1))
+    """crs_desc_t with the profile as a word and corrections as (offset, value) pairs."""
+    desc = unpack(DESC, word)
+    desc["prof"] = pack(PROFILE_FIELDS, desc["prof"])
+    desc["corr"] = [(c["offset"], c["value"]) for c in desc["corr"]]
+    return desc
+
+
+def erasure_runs(erasures):
+    """Runs of consecutive erased offsets as crs_ers_run_t values."""
+    spans = []
+    for offset in sorted(erasures):
+        if spans and spans[-1]["start"] + spans[-1]["len"] == offset:
+            spans[-1]["len"] += 1
+        else:
+            spans.append(dict(start=offset, len=1))
+    return spans
+
+
+def pack_ctx(cw):
+    """crs_ers_ctx_t of a codeword: the hard context, the use rule's flags and its erasures."""
+    used = bool(cw.erasures)
+    ers = dict(rho=len(cw.erasures), runs=erasure_runs(cw.erasures)) if used else None
+    assert not used or len(ers["runs"]) <= ERS_RUNS
+    hard = dict(prof=cw.prof, slot=cw.slot, entry=cw.entry, start_row=cw.start % ROWS)
+    return pack_struct(ERS_CTX, dict(hard=hard, flags=dict(used=int(used), drop=int(cw.drop)),
+                                     ers=ers))
 
 
 @dataclass
@@ -64,6 +80,10 @@ class Codeword:
     errors: dict = field(default_factory=dict)
     lam: list = field(default_factory=list)
     omega: list = field(default_factory=list)
+    gamma: list = field(default_factory=lambda: [1])
+    erasures: list = field(default_factory=list)
+    drop: bool = False
+    ers_max: int = 0
     length: int = 0
     expect: object = None
     depth: int = 1
@@ -71,7 +91,7 @@ class Codeword:
 
     @property
     def prof(self):
-        return dict(ilv=self.depth.bit_length() - 1, tag=self.tag, t=self.t, k=self.n - 2 * self.t,
+        return dict(ers_max=self.ers_max, ilv=self.depth.bit_length() - 1, tag=self.tag, t=self.t, k=self.n - 2 * self.t,
                     n=self.n)
 
 
@@ -173,20 +193,37 @@ class Cases:
         self.rng = rng
 
     def _result(self, cw, syn):
-        lam, omega, length = self.f.key_equation(syn, cw.t)
-        self._set(cw, lam, omega, length)
+        lam, omega, gamma, length = self.f.errata_key_equation(syn, cw.erasures, cw.n, cw.t)
+        self._set(cw, lam, omega, length, gamma)
 
-    def _set(self, cw, lam, omega, length):
+    def _set(self, cw, lam, omega, length, gamma=(1,)):
         f = self.f
-        if length <= cw.t:
-            assert all(c == 0 for c in omega[T_MAX:]), "omega degree exceeds the port"
+        assert len(lam) <= T_MAX + 1 or all(c == 0 for c in lam[T_MAX + 1:])
         lam = (list(lam) + [0] * (T_MAX + 1))[:T_MAX + 1]
-        omega = (list(omega) + [0] * T_MAX)[:T_MAX]
+        omega = (list(omega) + [0] * PAR_MAX)[:PAR_MAX]
         scale = f.GF(self.rng.randrange(1, f.order + 1))
         cw.lam = [int(scale * f.GF(c)) for c in lam]
         cw.omega = [int(scale * f.GF(c)) for c in omega]
+        cw.gamma = (list(gamma) + [0] * (PAR_MAX + 1))[:PAR_MAX + 1]
         cw.length = length
-        cw.expect = f.decode(cw.lam, cw.omega, cw.length, cw.t, cw.n)
+        cw.expect = f.decode_errata(cw.lam, cw.omega, cw.gamma, cw.length, cw.t, cw.n,
+                                    cw.erasures)
+
+    def errata(self, cw, errors, erased, kind, marked_correct=0):
+        """Errors on `errors` offsets and erasures on `erased`, of which marked_correct are right."""
+        f = self.f
+        cw.erasures = sorted(erased)
+        cw.ers_max = max(cw.ers_max, len(erased))
+        correct = set(self.rng.sample(cw.erasures, marked_correct))
+        pattern = {o: self.rng.randrange(1, f.order + 1) for o in errors}
+        for o in cw.erasures:
+            if o not in correct:
+                pattern[o] = self.rng.randrange(1, f.order + 1)
+        cw.errors = pattern
+        cw.kind = kind
+        self._result(cw, f.syndromes(pattern, cw.n, cw.t))
+        if 2 * len(set(errors) - set(erased)) + len(erased) <= 2 * cw.t:
+            assert cw.expect == sorted(pattern.items()), "model disagrees with the pattern"
 
     def errors(self, cw, count, where="random"):
         n = cw.n
@@ -274,17 +311,20 @@ def check_writes(log, stream, writes, field_model):
         assert delay <= WRITE_DELAY_MAX, f"{where}: written {delay} cycles after its end row"
         assert desc["prof"] == pack_profile(cw.prof), f"{where}: profile"
         assert desc["rescued"] == 0 and desc["lowconf"] == 0, f"{where}: soft flags"
+        assert desc["ers"] == dict(drop=int(cw.drop), used=int(bool(cw.erasures))), \
+            f"{where}: erasure flags {desc['ers']}"
         if cw.expect is None:
             failures += 1
             assert desc["fail"] == 1, f"{where}: expected a failure, got {desc}"
             assert desc["ncorr"] == 0, f"{where}: corrections on a failure"
             assert all(c == (0, 0) for c in desc["corr"]), f"{where}: slots on a failure"
         else:
-            got = desc["corr"][:desc["ncorr"]]
+            got = sorted(desc["corr"][:desc["ncorr"]])
             assert desc["fail"] == 0, f"{where}: unexpected failure, expected {cw.expect}"
             assert got == cw.expect, f"{where}: corrections {got}, expected {cw.expect}"
-            assert all(c == (0, 0) for c in desc["corr"][desc["ncorr"]:]), f"{where}: slots"
-            if len(cw.errors) > cw.t:
+            assert all(c == (0, 0) for c in desc["corr"][desc["ncorr"]:]), f"{where}: slots {desc}"
+            unmarked = [o for o in cw.errors if o not in cw.erasures]
+            if 2 * len(unmarked) + len(cw.erasures) > 2 * cw.t:
                 miscorrections += 1
                 check_miscorrection(cw, field_model)
     log.info("%d writes checked (%d failures, %d decodes past t), worst delay %d cycles after "
@@ -295,7 +335,8 @@ def check_writes(log, stream, writes, field_model):
 def check_miscorrection(cw, field_model):
     """A decode past t must land on a codeword of the shortened code within t."""
     f = field_model
-    assert len(cw.expect) <= cw.t
+    rho = len(cw.erasures)
+    assert len([o for o, _ in cw.expect if o not in cw.erasures]) <= (2 * cw.t - rho) // 2
     combined = dict(cw.errors)
     for offset, value in cw.expect:
         combined[offset] = combined.get(offset, 0) ^ value

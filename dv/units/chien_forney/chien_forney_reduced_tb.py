@@ -4,11 +4,12 @@ import random
 import cocotb
 
 from cf_stream import Cases, Stream
-from chien_forney_tb import (BEAT_SYMS, FIELD, RESULT_LATENCY_MIN, RESULT_SPACING, fill_errors,
-                             finish, n_min, new_block)
+from chien_forney_tb import BEAT_SYMS, FIELD, RESULT_SPACING, fill_errors, finish, n_min, new_block
 
 T_LIMIT = int(os.environ["CF_T_LIMIT"])
 REPLAY_LATENCY = int(os.environ["CF_REPLAY_LATENCY"])
+# the unit's layout build replays early, so its results come after the syndromes and a fast BM
+RESULT_LATENCY_MIN = 6 + 11
 
 # The last result of a block must come 8 cycles before its start row is replayed, when the
 # start values of the block have reached the head. One row more is kept as a margin.

@@ -5,8 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from cf_stream import (CTX_FIELDS, MARKS_FIELDS, T_MAX, Cases, Codeword, Stream, check_writes,
-                       pack, pack_profile, random_prof, width)
+from cf_stream import (MARKS_FIELDS, T_MAX, WRITE_DELAY_MAX, Cases, Codeword, Stream, check_writes, pack,
+                       pack_ctx, random_prof, width)
 from common.reset import assert_before_clock
 from rs_model import RsField
 
@@ -17,10 +17,11 @@ GF_POLY = int(os.environ["CF_GF_POLY"])
 FCR = int(os.environ["CF_FCR"])
 SEED = int(os.environ.get("CF_SEED", "1"))
 
-# solver result after the end row: SYN_LATENCY plus the largest BM latency, or a fast BM,
-# and CW_MIN_CYCLES more for each later codeword of a block
-RESULT_LATENCY_MAX = 6 + 44
-RESULT_LATENCY_MIN = 6 + 11
+# key-equation result after the end row: SYN_LATENCY, the erasure unit, the largest BM latency
+# or a fast BM, and the key-equation stage, and CW_MIN_CYCLES more for each later codeword of a
+# block
+RESULT_LATENCY_MAX = 6 + 36 + 44 + 12
+RESULT_LATENCY_MIN = 6 + 36 + 11 + 12
 RESULT_SPACING = 11
 BLOCK_SYMS_MAX = 64 * BEAT_SYMS
 # a block spans at most 65 beats and 8 idle cycles
@@ -36,11 +37,12 @@ def n_min():
 async def reset(dut):
     dut.rst_n.value = 0
     dut.front_chien_marks_q.value = 0
-    dut.bm_chien_valid_q.value = 0
-    dut.bm_chien_lambda_q.value = 0
-    dut.bm_chien_omega_q.value = 0
-    dut.bm_chien_len_q.value = 0
-    dut.bm_chien_ctx_q.value = 0
+    dut.keq_chien_valid_q.value = 0
+    dut.keq_chien_lambda_q.value = 0
+    dut.keq_chien_omega_q.value = 0
+    dut.keq_chien_gamma_q.value = 0
+    dut.keq_chien_len_q.value = 0
+    dut.keq_chien_ctx_q.value = 0
     await ClockCycles(dut.clk, 4)
     dut.rst_n.value = 1
 
@@ -52,10 +54,9 @@ def pack_poly(coeffs):
     return word
 
 
-async def run_stream(dut, stream, latency, tail=200):
+async def run_stream(dut, stream, latency, tail=20):
     """Drives one row a cycle from reset release and the results latency cycles after each end."""
     assert width(MARKS_FIELDS) == len(dut.front_chien_marks_q)
-    assert width(CTX_FIELDS) == len(dut.bm_chien_ctx_q)
     dut.rst_n.value = 0
     await assert_before_clock(dut.rst_n)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
@@ -66,7 +67,7 @@ async def run_stream(dut, stream, latency, tail=200):
     for cw in stream.normal:
         when = cw.end + latency if when is None else max(cw.end + latency, when + RESULT_SPACING)
         results[when] = cw
-    total = len(stream.rows) + latency + tail
+    total = len(stream.rows) + max(latency, WRITE_DELAY_MAX) + tail
     writes = []
     for cycle in range(total):
         # values driven now are taken at the next edge, as row `cycle`
@@ -78,16 +79,14 @@ async def run_stream(dut, stream, latency, tail=200):
         dut.front_chien_marks_q.value = pack(MARKS_FIELDS, row)
         cw = results.get(cycle)
         if cw is not None:
-            dut.bm_chien_valid_q.value = 1
-            dut.bm_chien_lambda_q.value = pack_poly(cw.lam)
-            dut.bm_chien_omega_q.value = pack_poly(cw.omega)
-            dut.bm_chien_len_q.value = cw.length
-            dut.bm_chien_ctx_q.value = pack(
-                CTX_FIELDS,
-                dict(prof=pack_profile(cw.prof), slot=cw.slot, entry=cw.entry,
-                     start_row=cw.start % 1024))
+            dut.keq_chien_valid_q.value = 1
+            dut.keq_chien_lambda_q.value = pack_poly(cw.lam)
+            dut.keq_chien_omega_q.value = pack_poly(cw.omega)
+            dut.keq_chien_gamma_q.value = pack_poly(cw.gamma)
+            dut.keq_chien_len_q.value = cw.length
+            dut.keq_chien_ctx_q.value = pack_ctx(cw)
         else:
-            dut.bm_chien_valid_q.value = 0
+            dut.keq_chien_valid_q.value = 0
         await ReadOnly()
         # a write seen now is sampled by the queue at the next edge, row cycle + 1
         if dut.chien_queue_wr_valid_q.value == 1:
@@ -250,7 +249,7 @@ async def special_cases(dut):
     cases.direct(cw, cases.lambda_of(degrees), [1, 2], 3, "degree_below_length")
     add(cw)
     cw = new_codeword(rng, t=4)
-    cases.direct(cw, [0] * (T_MAX + 1), [0] * T_MAX, 0, "lambda_zero")
+    cases.direct(cw, [0] * (T_MAX + 1), [0] * (2 * T_MAX), 0, "lambda_zero")
     add(cw)
 
     # t + 1 errors that land within t of another codeword
@@ -372,3 +371,148 @@ async def interleaved_failures(dut):
                 cases.errors(cw, rng.randint(0, cw.t), rng.choice(["start", "end", "random"]))
         stream.block(cws, rng.choice(["split", "row"]))
     await finish(dut, stream, pick_latency(rng))
+
+
+def erased_offsets(rng, n, rho, runs=None, first=None):
+    """rho distinct offsets in up to four runs, the first run at `first` when given."""
+    runs = min(rho, runs or rng.randint(1, 4))
+    while True:
+        lengths = [1] * runs
+        for _ in range(rho - runs):
+            lengths[rng.randrange(runs)] += 1
+        starts = sorted(rng.sample(range(n), runs))
+        if first is not None:
+            starts[0] = first
+        offsets = []
+        for start, length in zip(starts, lengths):
+            offsets.extend(range(start, start + length))
+        spans = sorted(zip(starts, lengths))
+        apart = all(a + la < b for (a, la), (b, _) in zip(spans, spans[1:]))
+        if apart and max(offsets) < n and len(set(offsets)) == rho:
+            return sorted(offsets)
+
+
+def errata_codeword(cases, rng, cw, rho, nu, kind, marked_correct=0, erased=None):
+    if erased is None:
+        erased = erased_offsets(rng, cw.n, rho)
+    free = [o for o in range(cw.n) if o not in erased]
+    cases.errata(cw, rng.sample(free, nu), erased, kind, marked_correct)
+
+
+@cocotb.test()
+async def erasures(dut):
+    """Errors and erasures within and past 2 nu + rho = 2t, and the failure rules of erasures."""
+    rng = random.Random(SEED * 101 + 9)
+    cases = Cases(FIELD, rng)
+    stream = Stream(BEAT_SYMS, rng)
+    f = FIELD
+
+    def add(cw):
+        stream.codeword(cw, rng.choice(["split", "row"]), idles=rng.randint(0, max_idles(cw)))
+
+    # rho = 2t alone, some marked symbols right
+    for t in (1, 3, T_MAX):
+        cw = new_codeword(rng, t=t)
+        errata_codeword(cases, rng, cw, 2 * t, 0, "rho_2t", marked_correct=rng.randint(0, t))
+        add(cw)
+
+    # 2 nu + rho = 2t at several splits
+    for nu in (1, 2, T_MAX // 2, T_MAX - 2, T_MAX - 1):
+        cw = new_codeword(rng, t=T_MAX)
+        errata_codeword(cases, rng, cw, 2 * T_MAX - 2 * nu, nu, f"split_{nu}")
+        add(cw)
+    for _ in range(6):
+        cw = new_codeword(rng)
+        nu = rng.randint(0, cw.t - 1)
+        rho = rng.randint(1, 2 * cw.t - 2 * nu)
+        errata_codeword(cases, rng, cw, rho, nu, "within", marked_correct=rng.randint(0, rho // 2))
+        add(cw)
+
+    # every marked symbol right: no correction is listed
+    for rho in (1, 5):
+        cw = new_codeword(rng, t=4)
+        errata_codeword(cases, rng, cw, rho, 1, "marked_correct", marked_correct=rho)
+        assert all(o not in cw.erasures for o, _ in cw.expect)
+        add(cw)
+
+    # erasures on the first and last symbols and on the parity symbols
+    for first in (0, None):
+        cw = new_codeword(rng, t=T_MAX)
+        erased = erased_offsets(rng, cw.n, 6, runs=2, first=0) if first == 0 else \
+            list(range(cw.n - 2 * cw.t, cw.n))
+        errata_codeword(cases, rng, cw, len(erased), (2 * cw.t - len(erased)) // 2, "ends",
+                        erased=erased)
+        add(cw)
+    cw = new_codeword(rng, t=T_MAX)
+    errata_codeword(cases, rng, cw, 3, 2, "last_symbol", erased=[0, cw.n - 2, cw.n - 1])
+    add(cw)
+
+    # a locator root on an erased symbol
+    for rho in (1, 4):
+        cw = new_codeword(rng, t=4)
+        cw.erasures = erased_offsets(rng, cw.n, rho)
+        cw.ers_max = rho
+        hit = rng.choice(cw.erasures)
+        others = [o for o in range(cw.n) if o not in cw.erasures]
+        offsets = [hit] + rng.sample(others, (2 * cw.t - rho) // 2 - 1)
+        lam = cases.lambda_of([cw.n - 1 - o for o in offsets])
+        _, _, gamma, _ = f.errata_key_equation([0] * (2 * cw.t), cw.erasures, cw.n, cw.t)
+        omega = [rng.randrange(1, f.order + 1) for _ in range(rho + len(offsets))]
+        cases.direct(cw, lam, omega, len(offsets), "root_erased")
+        cw.gamma = (gamma + [0] * 33)[:33]
+        cw.expect = f.decode_errata(cw.lam, cw.omega, cw.gamma, cw.length, cw.t, cw.n,
+                                    cw.erasures)
+        assert cw.expect is None
+        add(cw)
+
+    # L against the degree of Lambda, with erasures and without
+    for rho in (0, 2):
+        cw = new_codeword(rng, t=4)
+        cw.erasures = erased_offsets(rng, cw.n, rho) if rho else []
+        cw.ers_max = rho
+        degrees = [cw.n - 1 - o for o in rng.sample(
+            [o for o in range(cw.n) if o not in cw.erasures], 2)]
+        cases.direct(cw, cases.lambda_of(degrees), [1, 2, 3], 3, "length_above_degree")
+        assert cw.expect is None
+        add(cw)
+
+    # past the bound: one error too many for the erasures
+    for _ in range(4):
+        cw = new_codeword(rng, t=rng.randint(2, T_MAX))
+        rho = rng.randint(1, 2 * cw.t - 2)
+        nu = (2 * cw.t - rho) // 2 + 1
+        errata_codeword(cases, rng, cw, rho, nu, "past_bound")
+        add(cw)
+
+    # erasures dropped by the use rule decode on errors alone
+    for _ in range(2):
+        cw = new_codeword(rng)
+        cw.drop = True
+        cw.ers_max = rng.randint(1, 2 * cw.t)
+        cases.errors(cw, rng.randint(0, cw.t))
+        add(cw)
+
+    dut._log.info("%d codewords", len(stream.normal))
+    await finish(dut, stream, pick_latency(rng))
+
+
+@cocotb.test()
+async def interleaved_erasures(dut):
+    """Blocks of 1, 2 and 4 codewords whose erasures fill the checks, back to back."""
+    rng = random.Random(SEED * 101 + 10)
+    cases = Cases(FIELD, rng)
+    stream = Stream(BEAT_SYMS, rng)
+    for index in range(16):
+        depth = [1, 2, 4, 4][index % 4]
+        cws = new_block(rng, depth, t=T_MAX)
+        for cw in cws:
+            nu = rng.randint(0, T_MAX)
+            rho = 2 * T_MAX - 2 * nu
+            if rho:
+                errata_codeword(cases, rng, cw, rho, nu, "block_errata",
+                                marked_correct=rng.randint(0, 2))
+            else:
+                cases.errors(cw, nu)
+        stream.block(cws, "split" if index else "row", lane=rng.randrange(1, BEAT_SYMS),
+                     idles=max_idles(cws[0], depth) if index % 3 == 0 else 0)
+    await finish(dut, stream, RESULT_LATENCY_MIN if SEED % 2 else RESULT_LATENCY_MAX)

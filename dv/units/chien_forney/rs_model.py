@@ -93,6 +93,54 @@ class RsField:
             return None
         return sorted((n - 1 - int(d), int(v)) for d, v in zip(degrees, values))
 
+    def locator(self, offset, n):
+        return self.pow(n - 1 - offset)
+
+    def errata_key_equation(self, syn, erasures, n, t):
+        """Gamma, T = Gamma S mod x^(2t), BM over T_rho .. T_(2t-1) and Omega = Lambda T mod x^(2t).
+
+        Returns Lambda, Omega, Gamma and L as integer lists, lowest coefficient first.
+        """
+        GF = self.GF
+        gamma = GF([1])
+        for offset in erasures:
+            gamma = np.convolve(gamma, GF([1, int(self.locator(offset, n))]))
+        syn = GF(np.asarray(syn, dtype=int))
+        forney = np.convolve(gamma, syn)[:2 * t]
+        conn, length = self.berlekamp_massey(forney[len(erasures):])
+        omega = np.convolve(forney, conn)[:2 * t]
+        omega = [int(c) for c in omega] + [0] * (2 * t - len(omega))
+        return [int(c) for c in conn], omega, [int(c) for c in gamma], length
+
+    def decode_errata(self, lam, omega, gamma, length, t, n, erasures):
+        """Outcome by the failure rules of hard decoding with erasures: None or [(offset, value)]."""
+        rho = len(erasures)
+        nonzero = [k for k, c in enumerate(lam) if c]
+        if not nonzero or nonzero[-1] != length or 2 * length > 2 * t - rho:
+            return None
+        roots = [n - 1 - d for d in self.full_roots(lam) if d < n]
+        if len(roots) != length or set(roots) & set(erasures):
+            return None
+        deriv_lam = [lam[k] if k % 2 else 0 for k in range(1, len(lam))] or [0]
+        deriv_gamma = [gamma[k] if k % 2 else 0 for k in range(1, len(gamma))] or [0]
+        values = []
+        for offset, erased in [(j, False) for j in roots] + [(j, True) for j in erasures]:
+            x = self.locator(offset, n)
+            x_inv = self.GF(1) / x
+            point = self.GF([int(x_inv)])
+            if erased:
+                slope = self._eval(deriv_gamma, point) * self._eval(lam, point)
+            else:
+                slope = self._eval(gamma, point) * self._eval(deriv_lam, point)
+            if slope[0] == 0:
+                return None
+            value = x ** (1 - self.fcr) * self._eval(omega, point)[0] / slope[0]
+            if value == 0 and not erased:
+                return None
+            if value != 0:
+                values.append((offset, int(value)))
+        return sorted(values)
+
     def full_roots(self, lam):
         """Degrees d with Lambda(alpha^-d) = 0 over the whole field."""
         lam_at = self._eval(lam, self.pow(-np.arange(self.order)))
