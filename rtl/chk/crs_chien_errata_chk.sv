@@ -185,6 +185,10 @@ module crs_chien_errata_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_cw_valid_q == cw_line[LATENCY-1]);
 
+  a_cw_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    out_cw_valid_q |=> !out_cw_valid_q);
+
   a_positions :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_cw_valid_q |-> positions <= PAR);

@@ -66,6 +66,8 @@ module crs_chien_forney_chk
     input logic [   TAGS-1:0]        busy_q,
     input logic [   TAGS-1:0][T_W:0] landed_q,
     input logic                      send_end,
+    input logic [TagBits-1:0]        send_tag,
+    input logic [TagBits-1:0]        end_tag,
     input logic                      send_prefail,
     input logic [      T_W:0]        send_roots,
     input logic [    T_W-1:0]        send_deg,
@@ -189,6 +191,11 @@ module crs_chien_forney_chk
         ctx_ilv
     )) |-> !busy_q[ctx_tag+TagBits'(slot)]);
   end
+
+  // ended codewords leave in the order of their tags
+  end_in_tag_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      end_count_q != '0 |-> end_tag == send_tag);
 
   // root search outcomes meet the errata flags of the same codeword
   search_fifo_overflow :
@@ -376,6 +383,8 @@ bind crs_chien_forney crs_chien_forney_chk #(
     .busy_q                (u_roots.busy_q),
     .landed_q              (u_roots.landed_q),
     .send_end              (u_roots.send_end),
+    .send_tag              (u_roots.send_tag),
+    .end_tag               (u_roots.end_head.tag),
     .send_prefail          (u_roots.send_ctx.prefail),
     .send_roots            (u_roots.end_head.roots),
     .send_deg              (u_roots.send_ctx.deg),

@@ -41,7 +41,7 @@ module crs_chien_forney
   localparam int unsigned TagBits = $clog2(TAGS);
   localparam int unsigned Par = 2 * T_LIMIT;
   localparam int unsigned Points = 3;
-  localparam int unsigned ErrataRoots = 2;
+  localparam int unsigned ErrataRoots = Points;
   localparam int unsigned ErrataRootDepth = 1 << $clog2(Par);
   // codewords from their solver result to their first errata position, at most one every
   // CW_MIN_CYCLES within the replay latency and the wait after it

@@ -301,9 +301,10 @@ module crs_chien_roots
     end
   end
 
-  // The oldest ended codeword sends its roots as they land, up to ROOTS a cycle while the
-  // errata queue has room, and closes with the end strobe. The room counts roots taken one
-  // cycle late, which only holds a send back.
+  // Tags are taken in codeword order, so the oldest open codeword sends its roots as they land,
+  // up to ROOTS a cycle while the errata queue has room, and closes with the end strobe once it
+  // has ended. The room counts roots taken one cycle late, which only holds a send back.
+  logic [TAG_BITS-1:0] send_tag_q;
   logic [TAG_BITS-1:0] send_tag;
   logic [   RootW-1:0] sent_q;
   logic [   RootW-1:0] send_avail;
@@ -313,14 +314,14 @@ module crs_chien_roots
   logic                send_end;
   ctx_t                send_ctx;
 
-  assign send_tag = end_head.tag;
+  assign send_tag = send_tag_q;
   assign send_ctx = ctx_q[send_tag];
   assign send_avail = landed_q[send_tag] - sent_q;
   assign room = LevelW'(ROOT_DEPTH) - level_q;
 
   always_comb begin
     send_now = '0;
-    if (end_count_q != '0) begin
+    if (busy_q[send_tag]) begin
       send_now = (send_avail > RootW'(ROOTS)) ? SendW'(ROOTS) : SendW'(send_avail);
       if (LevelW'(send_now) > room) begin
         send_now = SendW'(room);
@@ -334,11 +335,13 @@ module crs_chien_roots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_q           <= '0;
+      send_tag_q       <= '0;
       level_q          <= '0;
       out_root_valid_q <= '0;
       out_root_end_q   <= 1'b0;
     end else begin
-      sent_q  <= send_end ? '0 : sent_q + RootW'(send_now);
+      sent_q <= send_end ? '0 : sent_q + RootW'(send_now);
+      send_tag_q <= send_tag_q + TAG_BITS'(send_end);
       level_q <= level_q + LevelW'(send_now) - LevelW'(in_taken);
       for (int unsigned root = 0; root < ROOTS; root++) begin
         out_root_valid_q[root] <= SendW'(root) < send_now;
