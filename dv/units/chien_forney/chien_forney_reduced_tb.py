@@ -4,7 +4,8 @@ import random
 import cocotb
 
 from cf_stream import Cases, Stream
-from chien_forney_tb import BEAT_SYMS, FIELD, RESULT_SPACING, fill_errors, finish, n_min, new_block
+from chien_forney_tb import (BEAT_SYMS, FIELD, RESULT_SPACING, errata_codeword, fill_errors, finish,
+                             n_min, new_block)
 
 T_LIMIT = int(os.environ["CF_T_LIMIT"])
 REPLAY_LATENCY = int(os.environ["CF_REPLAY_LATENCY"])
@@ -34,7 +35,7 @@ def check_schedule(stream):
 
 @cocotb.test()
 async def reduced_traffic(dut):
-    """Blocks that fit the replay latency, t up to T_LIMIT, on split rows and back to back."""
+    """Blocks that fit the replay latency, t up to T_LIMIT, some with erasures, back to back."""
     rng = random.Random(11)
     cases = Cases(FIELD, rng)
     stream = Stream(BEAT_SYMS, rng)
@@ -45,7 +46,12 @@ async def reduced_traffic(dut):
         n = rng.choice([n_min(), rng.randint(n_min(), n_limit(depth))])
         cws = new_block(rng, depth, n=n, t=rng.randint(1, T_LIMIT))
         for cw in cws:
-            fill_errors(cases, rng, cw)
+            if rng.random() < 0.3:
+                rho = rng.randint(1, 2 * cw.t)
+                nu = (2 * cw.t - rho) // 2 + (rng.random() < 0.2)
+                errata_codeword(cases, rng, cw, rho, nu, "errata", marked_correct=rng.randint(0, 1))
+            else:
+                fill_errors(cases, rng, cw)
         stream.block(cws, "split" if index % 4 else "row", lane=rng.randrange(BEAT_SYMS))
         if rng.random() < 0.15:
             stream.idle(rng.randint(1, 12))
