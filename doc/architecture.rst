@@ -126,38 +126,75 @@ the error locator Lambda (scaled by a nonzero constant), the evaluator
 Omega = S·Lambda mod x^(2t) with the same scale, and the register length L, at
 a fixed latency of at most ``BM_LATENCY_MAX``.
 
-``crs_chien_forney`` delays the front-end marks by ``HARD_LATENCY`` = 168 cycles
-and replays each payload block's rows. The I solver results of a block are
-gathered before its start row is replayed, and the one that belongs to a
-replayed start has a ``start_row`` equal to the row, so aborted blocks, which
-have none, are skipped. Two banks of W evaluators take the closing and the
+``crs_chien_forney`` delays the front-end marks by ``HARD_LATENCY`` = 216
+cycles and replays each payload block's rows. It takes the results of
+``crs_key_equation`` (Λ, L, Ω, Γ and the erasure context). The I locators of a
+block are gathered before its start row is replayed, and the one that belongs
+to a replayed start has a ``start_row`` equal to the row, so aborted blocks,
+which have none, are skipped. Two banks of W evaluators take the closing and the
 opening block of a row, each with its lanes arranged by phase as in
 ``crs_syndrome``, and each quarter of a bank is fed the locator of one phase.
 Up to 2I locators are therefore live in a split row, and every locator steps by
 alpha^(k·W/I) a row. The location of the symbol at offset j of a codeword is
-alpha^(n-1-j) and the error value is X^(1-FCR) Omega(X^-1) / Lambda'(X^-1).
-The codeword fails when L > t, deg Lambda differs from L, the number of roots
-at offsets 0 to n−1 of the codeword differs from deg Lambda, or an error value
-or Lambda'(X^-1) is zero. The result is written to the codeword's queue entry
-as a ``crs_desc_t`` with corrections as offsets in the codeword's own symbols,
-one write per codeword in codeword order, within 220 cycles of the block's end
-row. The unit parameter ``T_LIMIT`` (default ``T_MAX`` = 16) bounds the locator
-terms that the unit stores and evaluates and the corrections that it keeps per
-codeword. A build with a smaller value fails every locator of a higher degree.
-The top passes its own ``T_LIMIT``. Three more unit parameters, each with the
-shipped value as its default, size the unit for its layout and for the reduced
-build of the gate-level checks (Implementation, section Gate-level checks):
+alpha^(n-1-j).
+
+The roots of a row are compacted into a root queue and land in slots kept by
+codeword tag, in offset order. Tags are given in codeword order, so the oldest
+open codeword sends its roots to ``crs_chien_errata`` as they land, three a
+cycle while the errata unit's root queue has room, and closes with an end
+strobe after its end row. ``crs_chien_errata`` takes Ω, Γ, Λ and the erasures
+of each codeword straight from the key-equation stage and returns the value at
+every erasure and error root. A codeword fails when L differs from the degree
+of Λ, when 2·deg Λ + ρ exceeds 2t, when the number of roots at offsets 0 to n−1
+differs from deg Λ, or when ``crs_chien_errata`` raises one of its flags. The
+first two rules are decided when the locator arrives, and such a codeword is
+given no roots. The result is written to the codeword's queue entry as a
+``crs_desc_t`` with the erasure flags of the codeword and its nonzero values as
+corrections, erasures first, each as an offset in the codeword's own symbols.
+A zero value at an erasure is left out, so ``ncorr`` counts the changed
+symbols. Writes leave one per codeword in codeword order, never in consecutive
+cycles.
+
+.. list-table:: Queue write after the block's end row, ``HARD_LATENCY`` = 216 (``make test``, ``test_chien_forney_*.py``)
+   :header-rows: 1
+
+   * - Traffic
+     - Large build
+     - Small build
+   * - single codewords, any error pattern
+     - 265 to 269 cycles
+     - 259 to 266 cycles
+   * - 4-way blocks of 2t errata positions a codeword
+     - 289 cycles
+     - 289 cycles
+   * - blocks of changing depth back to back, t errors a codeword
+     - 300 cycles
+     - 283 cycles
+
+The bench accepts writes up to 300 cycles after the end row.
+
+The unit parameter ``T_LIMIT`` (default ``T_MAX`` = 16) bounds the locator
+terms that the unit stores and evaluates, the Ω and Γ terms that the errata
+unit takes (2·``T_LIMIT``) and the corrections that it keeps per codeword. A
+build with a smaller value fails every locator of a higher degree and every
+codeword whose ρ + deg Λ exceeds 2·``T_LIMIT``. The top passes its own
+``T_LIMIT``. Three more unit parameters, each with the shipped value as its
+default, size the unit for its layout and for the reduced build of the
+gate-level checks (Implementation, section Gate-level checks):
 ``REPLAY_LATENCY`` (default ``HARD_LATENCY``, ``CHIEN_REPLAY`` of the top) sets
 how far the replay runs behind the marks, ``TAGS`` (default 16, ``CHIEN_TAGS``)
-the codewords in flight between their start and their queue write, and
-``PICKS`` (default 2, ``CHIEN_PICKS``) the roots that enter the inverters a
-cycle. The unit stops elaboration when ``PICKS`` roots a cycle cannot take
-``T_LIMIT`` roots every 11 cycles, and the top when the replay or the tags
-cannot serve its limits (Implementation, section Gate-level checks).
+the codewords in flight between their start and their last root, and ``PICKS``
+(default 2, ``CHIEN_PICKS``) the roots that leave the root queue a cycle. The
+errata unit holds the codewords between their key-equation result and their
+first errata position, 32 at the default ``REPLAY_LATENCY`` and 16 at 64. The
+unit stops elaboration when ``PICKS`` roots a cycle cannot take ``T_LIMIT``
+roots every 11 cycles, and the top when the replay or the tags cannot serve its
+limits (Implementation, section Gate-level checks).
 
 ``HARD_LATENCY`` covers the slowest block: 72 rows from its start row to its
 end row (65 beats and 8 idle cycles), 39 cycles until its fourth syndrome set
-leaves, 44 for the solver and 8 for the start values, 163 in all.
+leaves, 36 for the erasure unit, 44 for the solver, 12 for the key-equation
+stage and 8 for the start values, 211 in all.
 
 Delay buffer, soft queue and output
 -----------------------------------
@@ -378,10 +415,10 @@ The results leave one cycle after the syndrome set of codeword 0 leaves
 ``crs_syndrome`` at its shortest, so the path that pairs them will delay the
 syndromes by at least one cycle.
 
-``crs_chien_errata`` will sit in ``crs_chien_forney`` after the root search and
-give the value at every errata position of a codeword, its error roots and its
+``crs_chien_errata`` sits in ``crs_chien_forney`` after the root search and
+gives the value at every errata position of a codeword, its error roots and its
 erasures. A codeword's Ω, Λ, Γ, runs, n and t are loaded once, and its error
-roots follow as the root search finds them, up to two a cycle, in codeword
+roots follow as the root search finds them, up to ``ROOTS`` a cycle, in codeword
 order and closed by an end strobe. The unit issues the erasures of the oldest
 codeword from its runs first and its roots after them, up to three positions a
 cycle and at most 2t a codeword, so the 32 positions of a codeword at t = 16
@@ -419,7 +456,10 @@ cycles while its roots arrive.
 
 Results leave in codeword order, up to three positions a cycle with their
 offset, an erasure bit and the value, and a codeword's flags leave with its
-last positions. A position whose Ψ' is zero is given the value zero. A zero
+last positions. A codeword never finishes its issue in the cycle after another,
+so the flags of two codewords are at least two cycles apart. The unit has no
+hold on its root input, and reports the roots that it takes from its root queue
+each cycle (``out_root_taken_q``) so that the sender can keep count of the room. A position whose Ψ' is zero is given the value zero. A zero
 value at an erasure is normal and raises no flag.
 
 .. list-table:: Failure flags of ``crs_chien_errata``
@@ -440,8 +480,9 @@ value at an erasure is normal and raises no flag.
 The other rules of the specification (L against the degree of Λ, the degree
 bound and the root count) stay with the root search, which counts the roots.
 With interleaving the root search finds the roots of a block's codewords mixed
-in row order, so they will have to be regrouped by codeword ahead of this
-unit.
+in row order, so ``crs_chien_roots`` regroups them by codeword tag ahead of this
+unit. Within ``crs_chien_forney`` no codeword has more than 2t positions, so
+``excess`` is never raised there.
 
 Memories
 --------
