@@ -7,6 +7,7 @@ module crs_delay_buffer_fv
     input logic             in_valid,
     input logic             in_sop,
     input logic             in_eop,
+    input logic             in_mark_err,
     input logic [IDX_W-1:0] in_idx,
     input logic [      1:0] in_hard,
     input logic [      1:0] in_conf,
@@ -32,22 +33,24 @@ module crs_delay_buffer_fv
   end
 
   always_comb begin
-    marks         = '0;
-    marks.row     = init_q ? row_base : row_q;
-    marks.valid   = in_valid;
-    marks.sop     = in_sop;
-    marks.eop     = in_eop;
-    marks.sop_idx = in_idx;
+    marks          = '0;
+    marks.mark_err = in_mark_err;
+    marks.row      = init_q ? row_base : row_q;
+    marks.valid    = in_valid;
+    marks.sop      = in_sop;
+    marks.eop      = in_eop;
+    marks.sop_idx  = in_idx;
   end
 
   crs_row_side_t in_side;
 
   always_comb begin
-    in_side         = '0;
-    in_side.valid   = in_valid;
-    in_side.sop     = in_sop;
-    in_side.sop_idx = in_idx;
-    in_side.eop     = in_eop;
+    in_side          = '0;
+    in_side.mark_err = in_mark_err;
+    in_side.valid    = in_valid;
+    in_side.sop      = in_sop;
+    in_side.sop_idx  = in_idx;
+    in_side.eop      = in_eop;
   end
 
   logic                      out_valid;

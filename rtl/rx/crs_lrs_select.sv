@@ -13,14 +13,16 @@ module crs_lrs_select
 
     // verilator lint_off UNUSEDSIGNAL
     // only the depth of the start profile is needed, and no reject field
-    input crs_marks_t             front_lrs_marks_q,
+    input crs_marks_t                 front_lrs_marks_q,
     // verilator lint_on UNUSEDSIGNAL
-    input logic       [SymsW-1:0] front_lrs_hard_q,
-    input logic       [SymsW-1:0] front_lrs_second_q,
-    input logic       [ConfW-1:0] front_lrs_conf_q,
+    input logic       [    SymsW-1:0] front_lrs_hard_q,
+    input logic       [    SymsW-1:0] front_lrs_second_q,
+    input logic       [    ConfW-1:0] front_lrs_conf_q,
+    input logic       [BEAT_SYMS-1:0] front_lrs_ers_q,
 
     output logic                   lrs_chase_valid_q,
     output crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q,
+    output crs_lrs_t [ETA_MAX-1:0] lrs_chase_clean_q,
     output logic     [ QIDX_W-1:0] lrs_chase_entry_q
 );
 
@@ -41,6 +43,11 @@ module crs_lrs_select
   localparam int unsigned Open = 1;
   localparam int unsigned Ranges = 2;
   localparam int unsigned Lists = Ranges * SLOTS;
+
+  // every symbol enters the full list, unmarked ones the clean list as well
+  localparam int unsigned Full = 0;
+  localparam int unsigned Clean = 1;
+  localparam int unsigned Kinds = 2;
 
   if (W > (1 << IDX_W) || ETA_MAX < 1 || GF_M > SYM_W_MAX || W % ILV_MAX != 0) begin : g_check
     $error("crs_lrs_select: unsupported parameters");
@@ -179,6 +186,7 @@ module crs_lrs_select
   logic   [ Lists-1:0][   N_W-1:0] base_s1;
   lanes_t [ Lists-1:0]             mask_s1;
   logic   [     W-1:0][CONF_W-1:0] conf_s1;
+  lanes_t                          ers_s1;
   sym_t   [     W-1:0]             hard_s1;
   sym_t   [     W-1:0]             second_s1;
 
@@ -208,50 +216,54 @@ module crs_lrs_select
       end
       mask_s1   <= list_mask_s0;
       conf_s1   <= front_lrs_conf_q;
+      ers_s1    <= front_lrs_ers_q;
       hard_s1   <= front_lrs_hard_q;
       second_s1 <= front_lrs_second_q;
     end
   end
 
   // stage 2: rank of each matching lane inside its group of eight, and group totals
-  logic [Lists-1:0][Levels-1:0][     W-1:0]             match_s1;
-  logic [Lists-1:0][Levels-1:0][     W-1:0][LocalW-1:0] local_s1;
-  logic [Lists-1:0][Levels-1:0][Groups-1:0][TotalW-1:0] total_s1;
+  logic [Kinds-1:0][Lists-1:0][Levels-1:0][     W-1:0]             match_s1;
+  logic [Kinds-1:0][Lists-1:0][Levels-1:0][     W-1:0][LocalW-1:0] local_s1;
+  logic [Kinds-1:0][Lists-1:0][Levels-1:0][Groups-1:0][TotalW-1:0] total_s1;
 
-  for (genvar list = 0; list < Lists; list++) begin : g_count
-    always_comb begin
-      for (int unsigned level = 0; level < Levels; level++) begin
-        for (int unsigned lane = 0; lane < W; lane++) begin
-          match_s1[list][level][lane] = mask_s1[list][lane] && (conf_s1[lane] == CONF_W'(level));
-        end
-        for (int unsigned group = 0; group < Groups; group++) begin
-          logic [TotalW-1:0] count;
-          count = '0;
-          for (int unsigned slot = 0; slot < GroupSize; slot++) begin
-            if (group * GroupSize + slot < W) begin
-              local_s1[list][level][group*GroupSize+slot] = LocalW'(count);
-              count = count + TotalW'(match_s1[list][level][group*GroupSize+slot]);
-            end
+  for (genvar kind = 0; kind < Kinds; kind++) begin : g_kind_count
+    for (genvar list = 0; list < Lists; list++) begin : g_count
+      always_comb begin
+        for (int unsigned level = 0; level < Levels; level++) begin
+          for (int unsigned lane = 0; lane < W; lane++) begin
+            match_s1[kind][list][level][lane] = mask_s1[list][lane] &&
+                (conf_s1[lane] == CONF_W'(level)) && ((kind == Full) || !ers_s1[lane]);
           end
-          total_s1[list][level][group] = count;
+          for (int unsigned group = 0; group < Groups; group++) begin
+            logic [TotalW-1:0] count;
+            count = '0;
+            for (int unsigned slot = 0; slot < GroupSize; slot++) begin
+              if (group * GroupSize + slot < W) begin
+                local_s1[kind][list][level][group*GroupSize+slot] = LocalW'(count);
+                count = count + TotalW'(match_s1[kind][list][level][group*GroupSize+slot]);
+              end
+            end
+            total_s1[kind][list][level][group] = count;
+          end
         end
       end
     end
   end
 
-  logic                                                  live_s2;
-  logic                                                  emit_s2;
-  logic                                                  cont_s2;
-  logic                                                  start_s2;
-  logic [QIDX_W-1:0]                                     entry_s2;
-  logic [ ILV_W-1:0]                                     emit_ilv_s2;
-  logic [Ranges-1:0][ ILV_W-1:0]                         ilv_s2;
-  logic [ Lists-1:0][   N_W-1:0]                         base_s2;
-  logic [ Lists-1:0][Levels-1:0][     W-1:0]             match_s2;
-  logic [ Lists-1:0][Levels-1:0][     W-1:0][LocalW-1:0] local_s2;
-  logic [ Lists-1:0][Levels-1:0][Groups-1:0][TotalW-1:0] total_s2;
-  sym_t [     W-1:0]                                     hard_s2;
-  sym_t [     W-1:0]                                     second_s2;
+  logic                                                             live_s2;
+  logic                                                             emit_s2;
+  logic                                                             cont_s2;
+  logic                                                             start_s2;
+  logic [QIDX_W-1:0]                                                entry_s2;
+  logic [ ILV_W-1:0]                                                emit_ilv_s2;
+  logic [Ranges-1:0][ILV_W-1:0]                                     ilv_s2;
+  logic [ Lists-1:0][  N_W-1:0]                                     base_s2;
+  logic [ Kinds-1:0][Lists-1:0][Levels-1:0][     W-1:0]             match_s2;
+  logic [ Kinds-1:0][Lists-1:0][Levels-1:0][     W-1:0][LocalW-1:0] local_s2;
+  logic [ Kinds-1:0][Lists-1:0][Levels-1:0][Groups-1:0][TotalW-1:0] total_s2;
+  sym_t [     W-1:0]                                                hard_s2;
+  sym_t [     W-1:0]                                                second_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,44 +294,48 @@ module crs_lrs_select
   end
 
   // stage 3: rank in the row, saturated at ETA_MAX, and one select line per list slot
-  logic [Lists-1:0][Levels-1:0][ETA_MAX-1:0][W-1:0] select_s2;
-  logic [Lists-1:0][Levels-1:0][  RankW-1:0]        count_s2;
+  logic [Kinds-1:0][Lists-1:0][Levels-1:0][ETA_MAX-1:0][W-1:0] select_s2;
+  logic [Kinds-1:0][Lists-1:0][Levels-1:0][  RankW-1:0]        count_s2;
 
-  for (genvar list = 0; list < Lists; list++) begin : g_rank
-    always_comb begin
-      for (int unsigned level = 0; level < Levels; level++) begin
-        logic [RankW-1:0] preceding;
-        preceding = '0;
-        for (int unsigned group = 0; group < Groups; group++) begin
-          for (int unsigned slot = 0; slot < GroupSize; slot++) begin
-            if (group * GroupSize + slot < W) begin
-              logic [RankW-1:0] rank;
-              rank = add_sat(preceding, TotalW'(local_s2[list][level][group*GroupSize+slot]));
-              for (int unsigned pick = 0; pick < ETA_MAX; pick++) begin
-                select_s2[list][level][pick][group*GroupSize+slot] =
-                    match_s2[list][level][group*GroupSize+slot] && (rank == RankW'(pick));
+  for (genvar kind = 0; kind < Kinds; kind++) begin : g_kind_rank
+    for (genvar list = 0; list < Lists; list++) begin : g_rank
+      always_comb begin
+        for (int unsigned level = 0; level < Levels; level++) begin
+          logic [RankW-1:0] preceding;
+          preceding = '0;
+          for (int unsigned group = 0; group < Groups; group++) begin
+            for (int unsigned slot = 0; slot < GroupSize; slot++) begin
+              if (group * GroupSize + slot < W) begin
+                logic [RankW-1:0] rank;
+                rank =
+                    add_sat(preceding, TotalW'(local_s2[kind][list][level][group*GroupSize+slot]));
+                for (int unsigned pick = 0; pick < ETA_MAX; pick++) begin
+                  select_s2[kind][list][level][pick][group*GroupSize+slot] =
+                      match_s2[kind][list][level][group*GroupSize+slot] &&
+                      (rank == RankW'(pick));
+                end
               end
             end
+            preceding = add_sat(preceding, total_s2[kind][list][level][group]);
           end
-          preceding = add_sat(preceding, total_s2[list][level][group]);
+          count_s2[kind][list][level] = preceding;
         end
-        count_s2[list][level] = preceding;
       end
     end
   end
 
-  logic                                              live_s3;
-  logic                                              emit_s3;
-  logic                                              cont_s3;
-  logic                                              start_s3;
-  logic [QIDX_W-1:0]                                 entry_s3;
-  logic [ ILV_W-1:0]                                 emit_ilv_s3;
-  logic [Ranges-1:0][ ILV_W-1:0]                     ilv_s3;
-  logic [ Lists-1:0][   N_W-1:0]                     base_s3;
-  logic [ Lists-1:0][Levels-1:0][ETA_MAX-1:0][W-1:0] select_s3;
-  logic [ Lists-1:0][Levels-1:0][  RankW-1:0]        count_s3;
-  sym_t [     W-1:0]                                 hard_s3;
-  sym_t [     W-1:0]                                 second_s3;
+  logic                                                         live_s3;
+  logic                                                         emit_s3;
+  logic                                                         cont_s3;
+  logic                                                         start_s3;
+  logic [QIDX_W-1:0]                                            entry_s3;
+  logic [ ILV_W-1:0]                                            emit_ilv_s3;
+  logic [Ranges-1:0][ILV_W-1:0]                                 ilv_s3;
+  logic [ Lists-1:0][  N_W-1:0]                                 base_s3;
+  logic [ Kinds-1:0][Lists-1:0][Levels-1:0][ETA_MAX-1:0][W-1:0] select_s3;
+  logic [ Kinds-1:0][Lists-1:0][Levels-1:0][  RankW-1:0]        count_s3;
+  sym_t [     W-1:0]                                            hard_s3;
+  sym_t [     W-1:0]                                            second_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,42 +365,44 @@ module crs_lrs_select
   end
 
   // stage 4: candidate records of the row
-  list_t [Lists-1:0][Levels-1:0] cand_s3;
+  list_t [Kinds-1:0][Lists-1:0][Levels-1:0] cand_s3;
 
-  for (genvar list = 0; list < Lists; list++) begin : g_pick
-    always_comb begin
-      for (int unsigned level = 0; level < Levels; level++) begin
-        for (int unsigned pick = 0; pick < ETA_MAX; pick++) begin
-          logic [LaneW-1:0] lane_idx;
-          sym_t hard;
-          sym_t second;
-          lane_idx = '0;
-          hard = '0;
-          second = '0;
-          for (int unsigned lane = 0; lane < W; lane++) begin
-            if (select_s3[list][level][pick][lane]) begin
-              lane_idx = lane_idx | LaneW'(lane);
-              hard = hard | hard_s3[lane];
-              second = second | second_s3[lane];
+  for (genvar kind = 0; kind < Kinds; kind++) begin : g_kind_pick
+    for (genvar list = 0; list < Lists; list++) begin : g_pick
+      always_comb begin
+        for (int unsigned level = 0; level < Levels; level++) begin
+          for (int unsigned pick = 0; pick < ETA_MAX; pick++) begin
+            logic [LaneW-1:0] lane_idx;
+            sym_t hard;
+            sym_t second;
+            lane_idx = '0;
+            hard = '0;
+            second = '0;
+            for (int unsigned lane = 0; lane < W; lane++) begin
+              if (select_s3[kind][list][level][pick][lane]) begin
+                lane_idx = lane_idx | LaneW'(lane);
+                hard = hard | hard_s3[lane];
+                second = second | second_s3[lane];
+              end
             end
+            cand_s3[kind][list][level][pick] = '{
+                offset: base_s3[list] + N_W'(lane_idx >> ilv_s3[list/SLOTS]),
+                hard: hard,
+                second: second
+            };
           end
-          cand_s3[list][level][pick] = '{
-              offset: base_s3[list] + N_W'(lane_idx >> ilv_s3[list/SLOTS]),
-              hard: hard,
-              second: second
-          };
         end
       end
     end
   end
 
-  logic                                      emit_s4;
-  logic                                      cont_s4;
-  logic                                      start_s4;
-  logic  [QIDX_W-1:0]                        entry_s4;
-  logic  [ ILV_W-1:0]                        emit_ilv_s4;
-  list_t [ Lists-1:0][Levels-1:0]            cand_s4;
-  logic  [ Lists-1:0][Levels-1:0][RankW-1:0] count_s4;
+  logic                                                 emit_s4;
+  logic                                                 cont_s4;
+  logic                                                 start_s4;
+  logic  [QIDX_W-1:0]                                   entry_s4;
+  logic  [ ILV_W-1:0]                                   emit_ilv_s4;
+  list_t [ Kinds-1:0][Lists-1:0][Levels-1:0]            cand_s4;
+  logic  [ Kinds-1:0][Lists-1:0][Levels-1:0][RankW-1:0] count_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,25 +426,27 @@ module crs_lrs_select
   end
 
   // stage 5: running lists of every codeword slot, the first ETA_MAX symbols of each level
-  list_t [SLOTS-1:0][Levels-1:0]            list_q;
-  logic  [SLOTS-1:0][Levels-1:0][RankW-1:0] list_count_q;
-  list_t [SLOTS-1:0][Levels-1:0]            merged;
-  logic  [SLOTS-1:0][Levels-1:0][RankW-1:0] merged_count;
+  list_t [Kinds-1:0][SLOTS-1:0][Levels-1:0]            list_q;
+  logic  [Kinds-1:0][SLOTS-1:0][Levels-1:0][RankW-1:0] list_count_q;
+  list_t [Kinds-1:0][SLOTS-1:0][Levels-1:0]            merged;
+  logic  [Kinds-1:0][SLOTS-1:0][Levels-1:0][RankW-1:0] merged_count;
 
   always_comb begin
-    for (int unsigned cw = 0; cw < SLOTS; cw++) begin
-      for (int unsigned level = 0; level < Levels; level++) begin
-        for (int unsigned slot = 0; slot < ETA_MAX; slot++) begin
-          logic [RankW-1:0] index;
-          index = RankW'(slot) - list_count_q[cw][level];
-          if (RankW'(slot) < list_count_q[cw][level]) begin
-            merged[cw][level][slot] = list_q[cw][level][slot];
-          end else begin
-            merged[cw][level][slot] = cand_s4[Close*SLOTS+cw][level][index];
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      for (int unsigned cw = 0; cw < SLOTS; cw++) begin
+        for (int unsigned level = 0; level < Levels; level++) begin
+          for (int unsigned slot = 0; slot < ETA_MAX; slot++) begin
+            logic [RankW-1:0] index;
+            index = RankW'(slot) - list_count_q[kind][cw][level];
+            if (RankW'(slot) < list_count_q[kind][cw][level]) begin
+              merged[kind][cw][level][slot] = list_q[kind][cw][level][slot];
+            end else begin
+              merged[kind][cw][level][slot] = cand_s4[kind][Close*SLOTS+cw][level][index];
+            end
           end
+          merged_count[kind][cw][level] = add_sat(list_count_q[kind][cw][level],
+                                                  TotalW'(count_s4[kind][Close*SLOTS+cw][level]));
         end
-        merged_count[cw][level] =
-            add_sat(list_count_q[cw][level], TotalW'(count_s4[Close*SLOTS+cw][level]));
       end
     end
   end
@@ -436,8 +456,10 @@ module crs_lrs_select
     if (!rst_n) begin
       list_count_q <= '0;
     end else if (start_s4) begin
-      for (int unsigned cw = 0; cw < SLOTS; cw++) begin
-        list_count_q[cw] <= count_s4[Open*SLOTS+cw];
+      for (int unsigned kind = 0; kind < Kinds; kind++) begin
+        for (int unsigned cw = 0; cw < SLOTS; cw++) begin
+          list_count_q[kind][cw] <= count_s4[kind][Open*SLOTS+cw];
+        end
       end
     end else if (cont_s4) begin
       list_count_q <= merged_count;
@@ -446,19 +468,21 @@ module crs_lrs_select
 
   always_ff @(posedge clk) begin
     if (start_s4) begin
-      for (int unsigned cw = 0; cw < SLOTS; cw++) begin
-        list_q[cw] <= cand_s4[Open*SLOTS+cw];
+      for (int unsigned kind = 0; kind < Kinds; kind++) begin
+        for (int unsigned cw = 0; cw < SLOTS; cw++) begin
+          list_q[kind][cw] <= cand_s4[kind][Open*SLOTS+cw];
+        end
       end
     end else if (cont_s4) begin
       list_q <= merged;
     end
   end
 
-  logic                                      emit_s5;
-  logic  [QIDX_W-1:0]                        entry_s5;
-  logic  [ ILV_W-1:0]                        emit_ilv_s5;
-  list_t [ SLOTS-1:0][Levels-1:0]            final_s5;
-  logic  [ SLOTS-1:0][Levels-1:0][RankW-1:0] final_count_s5;
+  logic                                                 emit_s5;
+  logic  [QIDX_W-1:0]                                   entry_s5;
+  logic  [ ILV_W-1:0]                                   emit_ilv_s5;
+  list_t [ Kinds-1:0][SLOTS-1:0][Levels-1:0]            final_s5;
+  logic  [ Kinds-1:0][SLOTS-1:0][Levels-1:0][RankW-1:0] final_count_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,29 +533,31 @@ module crs_lrs_select
     end
   end
 
-  crs_lrs_t [ETA_MAX-1:0] out_list;
+  crs_lrs_t [Kinds-1:0][ETA_MAX-1:0] out_list;
 
   always_comb begin
-    logic [Levels-1:0][StartW-1:0] first;
-    logic [StartW-1:0] sum;
-    sum = '0;
-    for (int unsigned level = 0; level < Levels; level++) begin
-      first[level] = sum;
-      sum = sum + StartW'(final_count_s5[send_cw][level]);
-    end
-    out_list = '0;
-    for (int unsigned slot = 0; slot < ETA_MAX; slot++) begin
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      logic [Levels-1:0][StartW-1:0] first;
+      logic [StartW-1:0] sum;
+      sum = '0;
       for (int unsigned level = 0; level < Levels; level++) begin
-        logic [RankW-1:0] index;
-        index = RankW'(StartW'(slot) - first[level]);
-        if ((StartW'(slot) >= first[level]) &&
-            (StartW'(slot) < first[level] + StartW'(final_count_s5[send_cw][level]))) begin
-          out_list[slot] = '{
-              offset: final_s5[send_cw][level][index].offset,
-              hard: SYM_W_MAX'(final_s5[send_cw][level][index].hard),
-              second: SYM_W_MAX'(final_s5[send_cw][level][index].second),
-              conf: CONF_W'(level)
-          };
+        first[level] = sum;
+        sum = sum + StartW'(final_count_s5[kind][send_cw][level]);
+      end
+      out_list[kind] = '0;
+      for (int unsigned slot = 0; slot < ETA_MAX; slot++) begin
+        for (int unsigned level = 0; level < Levels; level++) begin
+          logic [RankW-1:0] index;
+          index = RankW'(StartW'(slot) - first[level]);
+          if ((StartW'(slot) >= first[level]) &&
+              (StartW'(slot) < first[level] + StartW'(final_count_s5[kind][send_cw][level]))) begin
+            out_list[kind][slot] = '{
+                offset: final_s5[kind][send_cw][level][index].offset,
+                hard: SYM_W_MAX'(final_s5[kind][send_cw][level][index].hard),
+                second: SYM_W_MAX'(final_s5[kind][send_cw][level][index].second),
+                conf: CONF_W'(level)
+            };
+          end
         end
       end
     end
@@ -547,7 +573,8 @@ module crs_lrs_select
 
   always_ff @(posedge clk) begin
     if (send) begin
-      lrs_chase_list_q  <= out_list;
+      lrs_chase_list_q  <= out_list[Full];
+      lrs_chase_clean_q <= out_list[Clean];
       lrs_chase_entry_q <= send_entry;
     end
   end

@@ -21,6 +21,7 @@ def random_marks(rng, row):
     """Random marks; the buffer does not interpret them, so any combination is legal."""
     busy = rng.random() < 0.8
     return {
+        "mark_err": int(rng.random() < 0.1),
         "row": row,
         "valid": int(busy),
         "sop": int(rng.random() < 0.2),

@@ -43,7 +43,8 @@ class Rows:
         row = dict(marks=dict(row=len(self.rows) % 1024, valid=int(valid)),
                    hard=[self.rng.randrange(1 << GF_M) for _ in range(W)],
                    second=[self.rng.randrange(1 << GF_M) for _ in range(W)],
-                   conf=[self.rng.randrange(4) for _ in range(W)])
+                   conf=[self.rng.randrange(4) for _ in range(W)],
+                   ers=[int(self.rng.random() < 0.1) for _ in range(W)])
         self.rows.append(row)
         return row
 
@@ -58,9 +59,13 @@ class Rows:
             self.lane = 0
         return self.rows[-1]
 
-    def codeword(self, n, split, confs, idles=0, stop=None, abort_idle=False, kind=0, depth=1):
-        """One codeword, or a block of depth codewords of n symbols each with confs in line
-        order; stop cuts it after that many line symbols."""
+    def codeword(self, n, split, confs, idles=0, stop=None, abort_idle=False, kind=0, depth=1,
+                 marks=None):
+        """One codeword, or a block of depth codewords of n symbols each with confs and mark
+        bits in line order; stop cuts it after that many line symbols. Lanes outside every
+        codeword keep random mark bits, which the unit must ignore."""
+        if marks is None:
+            marks = [0] * (depth * n)
         if not split or self.lane >= W:
             self.lane = W
             self._next_row()
@@ -82,8 +87,9 @@ class Rows:
             row = self.rows[-1]
             lane = self.lane
             row["conf"][lane] = confs[line]
+            row["ers"][lane] = marks[line]
             symbols[line % depth].append(
-                (confs[line], line // depth, row["hard"][lane], row["second"][lane]))
+                (confs[line], line // depth, row["hard"][lane], row["second"][lane], marks[line]))
             self.lane += 1
         if stop is None:
             marks = row["marks"]
@@ -91,9 +97,9 @@ class Rows:
                          eop_start_row=start % 1024, eop_prof=dict(ilv=ilv))
             if kind == 0:
                 for slot in range(depth):
-                    best = sorted(symbols[slot])[:ETA_MAX]
                     self.expected.append((len(self.rows) - 1 + slot, (self.entry + slot) % 256,
-                                          best))
+                                          select(symbols[slot], False),
+                                          select(symbols[slot], True)))
             self.entry = (self.entry + depth) % 256
             return
         self.aborted += 1
@@ -107,6 +113,32 @@ class Rows:
         """Marks the start that follows as aborting the open codeword."""
         row = self.rows[-1]
         row["marks"].update(abort=1, abort_kind=kind)
+
+
+def select(symbols, clean):
+    """The ETA_MAX least reliable symbols, lowest confidence first and earlier offset first
+    among equals, of all symbols or of the unmarked ones; a short list ends in zero entries."""
+    chosen = sorted((c, o, h, s) for c, o, h, s, marked in symbols if not (clean and marked))
+    chosen = chosen[:ETA_MAX]
+    return chosen + [(0, 0, 0, 0)] * (ETA_MAX - len(chosen))
+
+
+def random_marks(rng, count, style, confs):
+    """Mark bits in line order: line bursts, marks on the least reliable symbols, or nearly
+    every symbol marked."""
+    marks = [0] * count
+    if style == "bursts":
+        for _ in range(rng.randint(1, 4)):
+            start = rng.randrange(count)
+            for line in range(start, min(count, start + rng.randint(1, 3 * W))):
+                marks[line] = 1
+    elif style == "low":
+        for line in range(count):
+            if confs[line] <= 1 and rng.random() < 0.6:
+                marks[line] = 1
+    elif style == "most":
+        marks = [int(rng.random() < 0.995) for _ in range(count)]
+    return marks
 
 
 def random_confs(rng, n, style):
@@ -145,6 +177,7 @@ async def run_rows(dut, rows, tail=20):
     dut.front_lrs_hard_q.value = 0
     dut.front_lrs_second_q.value = 0
     dut.front_lrs_conf_q.value = 0
+    dut.front_lrs_ers_q.value = 0
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
     seen = []
@@ -156,23 +189,28 @@ async def run_rows(dut, rows, tail=20):
             dut.front_lrs_hard_q.value = sum(v << (GF_M * i) for i, v in enumerate(row["hard"]))
             dut.front_lrs_second_q.value = sum(v << (GF_M * i) for i, v in enumerate(row["second"]))
             dut.front_lrs_conf_q.value = sum(v << (2 * i) for i, v in enumerate(row["conf"]))
+            dut.front_lrs_ers_q.value = sum(v << i for i, v in enumerate(row["ers"]))
         else:
             dut.front_lrs_marks_q.value = pack(MARKS, dict(row=cycle % 1024))
+            dut.front_lrs_ers_q.value = 0
         await ReadOnly()
         if dut.lrs_chase_valid_q.value == 1:
             seen.append((cycle, dut.lrs_chase_entry_q.value.to_unsigned(),
-                         unpack_list(dut.lrs_chase_list_q.value.to_unsigned())))
+                         unpack_list(dut.lrs_chase_list_q.value.to_unsigned()),
+                         unpack_list(dut.lrs_chase_clean_q.value.to_unsigned())))
     return seen
 
 
 def check(dut, rows, seen):
     assert len(seen) == len(rows.expected), \
         f"{len(seen)} lists for {len(rows.expected)} payload codewords"
-    for (cycle, entry, got), (end, want_entry, want) in zip(seen, rows.expected):
+    for (cycle, entry, got, got_clean), (end, want_entry, want, want_clean) in zip(
+            seen, rows.expected):
         assert cycle == end + LATENCY, f"list at cycle {cycle}, expected at {end + LATENCY}"
         assert entry == want_entry, f"entry {entry}, expected {want_entry}"
-        want = [(c, o, h, s) for c, o, h, s in want]
         assert got == want, f"entry {entry}: got {got}, expected {want}"
+        assert got_clean == want_clean, \
+            f"entry {entry}: unmarked list {got_clean}, expected {want_clean}"
     dut._log.info("%d lists checked, %d aborted codewords", len(seen), rows.aborted)
 
 
@@ -254,3 +292,33 @@ async def interleaved(dut):
             rows.idle(rng.randint(1, 5))
     seen = await run_rows(dut, rows)
     check(dut, rows, seen)
+
+
+@cocotb.test()
+async def erasure_marks(dut):
+    """Marked symbols at I = 1, 2 and 4: line bursts, marks on the least reliable symbols and
+    codewords marked almost whole, between unmarked ones."""
+    rng = random.Random(SEED + 19)
+    rows = Rows(rng)
+    rows.idle(2)
+    styles = ["flat", "few_low", "two_levels", "random"]
+    mark_styles = ["none", "bursts", "bursts", "low", "low", "most"]
+    for depth in [1, 2, 4] * 12:
+        n = rng.randint(11 * W, min(N_MAX, 64 * W // depth))
+        confs = random_confs(rng, depth * n, rng.choice(styles))
+        marks = random_marks(rng, depth * n, rng.choice(mark_styles), confs)
+        roll = rng.random()
+        if roll < 0.08:
+            rows.codeword(n, rng.random() < 0.7, confs, stop=rng.randrange(1, depth * n),
+                          abort_idle=True, depth=depth, marks=marks)
+        else:
+            rows.codeword(n, rng.random() < 0.7, confs, idles=rng.randint(0, 4), depth=depth,
+                          marks=marks)
+        if rng.random() < 0.2:
+            rows.idle(rng.randint(1, 5))
+    seen = await run_rows(dut, rows)
+    check(dut, rows, seen)
+    short = sum(1 for *_, clean in rows.expected if clean[-1] == (0, 0, 0, 0))
+    differ = sum(1 for *_, full, clean in rows.expected if full != clean)
+    dut._log.info("%d unmarked lists differ from the full list, %d are short", differ, short)
+    assert differ > len(rows.expected) // 3 and short > 0
