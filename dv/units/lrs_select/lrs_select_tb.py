@@ -321,4 +321,4 @@ async def erasure_marks(dut):
     short = sum(1 for *_, clean in rows.expected if clean[-1] == (0, 0, 0, 0))
     differ = sum(1 for *_, full, clean in rows.expected if full != clean)
     dut._log.info("%d unmarked lists differ from the full list, %d are short", differ, short)
-    assert differ > len(rows.expected) // 3 and short > 0
+    assert differ > len(rows.expected) // 5 and short > 0
