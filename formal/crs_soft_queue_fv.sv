@@ -305,12 +305,12 @@ module crs_soft_queue_fv
   end
 
   // descriptor port, watched at the array, whose read data is left free
-  logic                   ram_write_tag;
-  logic                   ram_read_tag;
-  logic                   tag_written_q;
-  logic      [DESC_W-1:0] tag_word_q;
-  logic      [DESC_W-1:0] rdata_q;
-  crs_desc_t              tag_expect;
+  logic                        ram_write_tag;
+  logic                        ram_read_tag;
+  logic                        tag_written_q;
+  logic      [DESC_USED_W-1:0] tag_word_q;
+  logic      [DESC_USED_W-1:0] rdata_q;
+  crs_desc_t                   tag_expect;
 
   assign ram_write_tag = dut.ram_en && dut.ram_we && dut.ram_addr == tag_entry;
   assign ram_read_tag  = dut.ram_en && !dut.ram_we && dut.ram_addr == tag_entry;
@@ -343,11 +343,11 @@ module crs_soft_queue_fv
       end
       if (soft_ack && soft_for_tag_q) begin
         assert (!tag_fetched_s1_q);
-        assert (tag_written_q && tag_word_q == DESC_W'(soft_desc_q));
+        assert (tag_written_q && tag_word_q == DESC_USED_W'(soft_desc_q));
       end
       if (hdr_ack && hdr_for_tag_q) begin
         assert (!tag_fetched_s1_q);
-        assert (tag_written_q && tag_word_q == DESC_W'(hdr_desc_q));
+        assert (tag_written_q && tag_word_q == DESC_USED_W'(hdr_desc_q));
       end
       assert (!(soft_ack && soft_drop));
       assert (!(hdr_ack && hdr_drop));
@@ -355,12 +355,12 @@ module crs_soft_queue_fv
       if (tag_pipe_q[0]) begin
         assert (ram_read_tag);
         if (tag_merged_q || tag_ack || tag_hard_q) begin
-          assert (tag_written_q && tag_word_q == DESC_W'(tag_expect));
+          assert (tag_written_q && tag_word_q == DESC_USED_W'(tag_expect));
         end
       end
       if (tag_pipe_q[FETCH_LATENCY-1]) begin
         assert (result_timeout == (tag_claimed_q && !tag_merged_q));
-        assert (result_desc == crs_desc_t'(rdata_q[DESC_USED_W-1:0]));
+        assert (result_desc == crs_desc_t'(rdata_q));
       end
     end
   end
@@ -418,9 +418,9 @@ module crs_soft_queue_fv
       end
       assert (dut.hard_fifo_wr_q == dut.hard_fifo_rd_q + 2'(dut.hard_fifo_count_q));
       if (tag_hard_q && !tag_in_fifo && !tag_merged_q && !tag_ack) begin
-        assert (tag_written_q && tag_word_q == DESC_W'(tag_hard_desc_q));
+        assert (tag_written_q && tag_word_q == DESC_USED_W'(tag_hard_desc_q));
       end
-      if (tag_merged_q) assert (tag_written_q && tag_word_q == DESC_W'(tag_merge_desc_q));
+      if (tag_merged_q) assert (tag_written_q && tag_word_q == DESC_USED_W'(tag_merge_desc_q));
       assert (dut.merge_hold_valid_q == (soft_busy_q && !soft_ack && !soft_drop));
       assert (dut.hdr_hold_valid_q == (hdr_busy_q && !hdr_ack && !hdr_drop));
       if (dut.merge_hold_valid_q) begin

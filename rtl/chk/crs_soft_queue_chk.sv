@@ -1,6 +1,8 @@
 module crs_soft_queue_chk
   import crs_pkg::*;
-(
+#(
+    parameter int unsigned CORR_LIMIT = CORR_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -307,15 +309,30 @@ module crs_soft_queue_chk
     end
   end
 
+  // corrections from CORR_LIMIT on are cleared, except the bits of a header's count
+  localparam int unsigned KeptW = CORR_LIMIT * $bits(crs_corr_t);
+  localparam int unsigned CorrsW = CORR_MAX * $bits(crs_corr_t);
+
+  function automatic crs_desc_t limited(input crs_desc_t desc);
+    logic [DESC_USED_W-1:0] word;
+    word = desc;
+    for (int unsigned index = KeptW; index < CorrsW; index++) begin
+      if (index < HDR_BITS_MAX || index >= HDR_BITS_MAX + CNT_W) begin
+        word[index] = 1'b0;
+      end
+    end
+    return crs_desc_t'(word);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (chien_queue_wr_valid_q && !entry_merged_q[chien_queue_wr_entry_q]) begin
-      entry_desc_q[chien_queue_wr_entry_q] <= chien_queue_wr_desc_q;
+      entry_desc_q[chien_queue_wr_entry_q] <= limited(chien_queue_wr_desc_q);
     end
     if (queue_soft_merge_ack_q) begin
-      entry_desc_q[soft_ack_entry] <= soft_written_q.desc;
+      entry_desc_q[soft_ack_entry] <= limited(soft_written_q.desc);
     end
     if (queue_hdr_merge_ack_q) begin
-      entry_desc_q[hdr_ack_entry] <= hdr_written_q.desc;
+      entry_desc_q[hdr_ack_entry] <= limited(hdr_written_q.desc);
     end
   end
 
@@ -392,9 +409,17 @@ module crs_soft_queue_chk
   cp_merge_after_lock :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_soft_merge_drop_q);
 
+  // more corrections than an errors-only decode with flips can give
+  cp_fetch_many_corrections :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      queue_out_fetch_valid_q && !queue_out_fetch_desc_q.fail &&
+      (int'(queue_out_fetch_desc_q.ncorr) > T_MAX + ETA_MAX_ALL));
+
 endmodule
 
-bind crs_soft_queue crs_soft_queue_chk u_crs_soft_queue_chk (
+bind crs_soft_queue crs_soft_queue_chk #(
+    .CORR_LIMIT(CORR_LIMIT)
+) u_crs_soft_queue_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .front_queue_marks_q      (front_queue_marks_q),

@@ -66,6 +66,37 @@ module crs_soft_queue
     return crs_desc_t'(header);
   endfunction
 
+  // The array holds the fields above the corrections, the kept corrections and, when they
+  // do not reach it, the bit count of a header, so it is only as wide as CORR_LIMIT needs.
+  localparam int unsigned CorrW = $bits(crs_corr_t);
+  localparam int unsigned HeadW = DESC_USED_W - CORR_MAX * CorrW;
+  localparam int unsigned KeptW = CORR_LIMIT * CorrW;
+  localparam int unsigned CountW = (KeptW >= HDR_BITS_MAX + CNT_W) ? 0 : CNT_W;
+  localparam int unsigned StoreW = HeadW + CountW + KeptW;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // a kept word is zero in the corrections left out
+  function automatic logic [StoreW-1:0] stored(input crs_desc_t desc);
+    logic [StoreW-1:0] word;
+    word = StoreW'(desc[KeptW-1:0]);
+    word[StoreW-1-:HeadW] = desc[DESC_USED_W-1-:HeadW];
+    if (CountW != 0) begin
+      word[KeptW+:CNT_W] = desc[HDR_BITS_MAX+:CNT_W];
+    end
+    return word;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic crs_desc_t loaded(input logic [StoreW-1:0] word);
+    crs_desc_t desc;
+    desc = crs_desc_t'(word[KeptW-1:0]);
+    desc[DESC_USED_W-1-:HeadW] = word[StoreW-1-:HeadW];
+    if (CountW != 0) begin
+      desc[HDR_BITS_MAX+:CNT_W] = word[KeptW+:CNT_W];
+    end
+    return desc;
+  endfunction
+
   // entry state
   logic       [    QUEUE_DEPTH-1:0]             live_q;
   logic       [    QUEUE_DEPTH-1:0]             pending_q;
@@ -338,11 +369,8 @@ module crs_soft_queue
   logic                   ram_en;
   logic                   ram_we;
   logic      [QIDX_W-1:0] ram_addr;
-  logic      [DESC_W-1:0] ram_wdata;
-  // verilator lint_off UNUSEDSIGNAL
-  // padding above the descriptor
-  logic      [DESC_W-1:0] ram_rdata;
-  // verilator lint_on UNUSEDSIGNAL
+  logic      [StoreW-1:0] ram_wdata;
+  logic      [StoreW-1:0] ram_rdata;
   crs_desc_t              write_desc;
 
   always_comb begin
@@ -357,7 +385,7 @@ module crs_soft_queue
 
   assign ram_en = fetch_valid_s1 || hard_go || merge_go || hdr_go;
   assign ram_we = !fetch_valid_s1;
-  assign ram_wdata = DESC_W'(write_desc);
+  assign ram_wdata = stored(write_desc);
 
   always_comb begin
     if (fetch_valid_s1) begin
@@ -373,7 +401,7 @@ module crs_soft_queue
 
   crs_ram_sp #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH(DESC_W)
+      .WIDTH(StoreW)
   ) u_desc_ram (
       .clk  (clk),
       .rst_n(rst_n),
@@ -418,7 +446,7 @@ module crs_soft_queue
 
   always_ff @(posedge clk) begin
     if (fetch_valid_s2) begin
-      queue_out_fetch_desc_q <= kept(crs_desc_t'(ram_rdata[DESC_USED_W-1:0]));
+      queue_out_fetch_desc_q <= kept(loaded(ram_rdata));
     end
   end
 

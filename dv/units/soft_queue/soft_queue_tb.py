@@ -1,5 +1,6 @@
 """cocotb tests of crs_soft_queue with a scoreboard of entries and descriptors."""
 
+import os
 import random
 from collections import defaultdict
 
@@ -12,16 +13,34 @@ from units import crs_structs as cs
 
 FETCH_LATENCY = 3
 ANSWER_WINDOW = 6
+CORR_LIMIT = int(os.environ.get("CRS_CORR_LIMIT", cs.CORR_MAX))
+CORR_W = cs.width(cs.CORR)
+HDR_BITS_MAX = 384
+CNT_W = 9
+
+
+def kept(desc):
+    """The stored word: corrections from CORR_LIMIT on cleared, a header's bit count kept."""
+    word = cs.pack(cs.DESC, desc)
+    count = (word >> HDR_BITS_MAX) & ((1 << CNT_W) - 1)
+    word &= ~(((1 << ((cs.CORR_MAX - CORR_LIMIT) * CORR_W)) - 1) << (CORR_LIMIT * CORR_W))
+    word = (word & ~(((1 << CNT_W) - 1) << HDR_BITS_MAX)) | (count << HDR_BITS_MAX)
+    return cs.unpack(cs.DESC, word)
 
 
 def random_desc(rng):
+    # one word in four is random in every bit, as a header result can be
+    if rng.random() < 0.25:
+        return cs.unpack(cs.DESC, rng.getrandbits(cs.width(cs.DESC)))
     ncorr = rng.randrange(cs.CORR_MAX + 1)
     desc = {
         "prof": {"tag": rng.randrange(256), "n": rng.randrange(1024), "k": rng.randrange(1024),
-                 "t": rng.randrange(32), "eta": rng.randrange(8), "soft_en": rng.randrange(2)},
+                 "t": rng.randrange(32), "eta": rng.randrange(8), "soft_en": rng.randrange(2),
+                 "ers_max": rng.randrange(64)},
         "fail": rng.randrange(2),
         "rescued": rng.randrange(2),
         "lowconf": rng.randrange(2),
+        "ers": {"drop": rng.randrange(2), "used": rng.randrange(2)},
         "ncorr": ncorr,
         "corr": [{"offset": rng.randrange(1024), "value": rng.randrange(1024)}
                  for _ in range(cs.CORR_MAX)],
@@ -222,7 +241,7 @@ class QueueBench:
         expected = record.merged if record.merged is not None else record.hard
         # an entry never written returns whatever the array holds
         if expected is not None:
-            assert got == expected, f"cycle {self.cycle}: descriptor of entry {entry}"
+            assert got == kept(expected), f"cycle {self.cycle}: descriptor of entry {entry}"
         timeout = int(dut.queue_out_fetch_timeout_q.value)
         expected_timeout = int(record.claimed and record.merged is None)
         assert timeout == expected_timeout, f"cycle {self.cycle}: timeout of entry {entry}"

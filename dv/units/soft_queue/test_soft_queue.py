@@ -14,8 +14,18 @@ from common.runner import ROOT, RTL_ROOT, run  # noqa: E402
 BUILD_DIR = ROOT / "build" / "out" / "soft_queue"
 
 
-@pytest.mark.parametrize("macros", [False, True], ids=["behavioural", "macros"])
-def test_soft_queue(macros):
+# the full descriptor, and the corrections of the reduced build (one macro column)
+VARIANTS = {
+    "behavioural": dict(macros=False, limit=None),
+    "macros": dict(macros=True, limit=None),
+    "limit9_macros": dict(macros=True, limit=9),
+}
+
+
+@pytest.mark.parametrize("variant", list(VARIANTS))
+def test_soft_queue(variant):
+    macros = VARIANTS[variant]["macros"]
+    limit = VARIANTS[variant]["limit"]
     sources = [
         RTL_ROOT / "rtl" / "pkg" / "crs_pkg.sv",
         RTL_ROOT / "rtl" / "ram" / "crs_ram_sp.sv",
@@ -26,6 +36,7 @@ def test_soft_queue(macros):
     if macros:
         sources.append(ROOT / "dv" / "models" / "fakeram7_256x256.sv")
         build_args.append("+define+CRS_ASAP7_MACROS")
-    name = "macros" if macros else "behavioural"
-    run("crs_soft_queue", "soft_queue_tb", HERE, sources, str(BUILD_DIR / name),
-        build_args=build_args)
+    parameters = {} if limit is None else {"CORR_LIMIT": limit}
+    env = {} if limit is None else {"CRS_CORR_LIMIT": str(limit)}
+    run("crs_soft_queue", "soft_queue_tb", HERE, sources, str(BUILD_DIR / variant),
+        parameters=parameters, extra_env=env, build_args=build_args)
