@@ -478,6 +478,7 @@ module crs_rx_out
       tuser_s4.nodata = !side_s4.valid;
       tuser_s4.sop    = side_s4.sop;
       tuser_s4.rej    = side_s4.rej;
+      tuser_s4.mark_err = side_s4.mark_err;
       if (start_mark_s4) begin
         tuser_s4.sop_idx  = side_s4.sop_idx;
         tuser_s4.sop_kind = side_s4.sop_kind;
@@ -507,12 +508,13 @@ module crs_rx_out
             tuser_s4.lowconf  = end_hdr_s4.lowconf;
           end
         end else if (end_got_s4[0]) begin
-          tuser_s4.eop_tag  = end_desc_s4[0].prof.tag;
+          tuser_s4.eop_tag = end_desc_s4[0].prof.tag;
           tuser_s4.corr_cnt = end_uncorr_s4[0] ? '0 : CNT_W'(end_desc_s4[0].ncorr);
-          tuser_s4.uncorr   = end_uncorr_s4[0];
-          tuser_s4.rescued  = end_desc_s4[0].rescued;
-          tuser_s4.timeout  = end_timeout_s4[0];
-          tuser_s4.lowconf  = end_desc_s4[0].lowconf;
+          tuser_s4.uncorr = end_uncorr_s4[0];
+          tuser_s4.rescued = end_desc_s4[0].rescued;
+          tuser_s4.timeout = end_timeout_s4[0];
+          tuser_s4.lowconf = end_desc_s4[0].lowconf;
+          tuser_s4.eop_ers[0] = end_desc_s4[0].ers;
         end else begin
           tuser_s4.eop_tag = end_tag_s4;
         end
@@ -527,6 +529,7 @@ module crs_rx_out
             tuser_s4.eop_slot[slot-1].rescued = end_desc_s4[slot].rescued;
             tuser_s4.eop_slot[slot-1].timeout = end_timeout_s4[slot];
             tuser_s4.eop_slot[slot-1].lowconf = end_desc_s4[slot].lowconf;
+            tuser_s4.eop_ers[slot] = end_desc_s4[slot].ers;
           end
         end
       end

@@ -14,10 +14,12 @@ GF_M = int(os.environ["CRS_GF_M"])
 W = int(os.environ["CRS_BEAT_SYMS"])
 HDR_BITS_MAX = 384
 # crs_hdr_desc_t, the header result in the same queue word
+HDR_PAD = cs.width(cs.DESC) - cs.width(cs.PROFILE) - 5 - 9 - HDR_BITS_MAX
 HDR_DESC = [
-    ("prof", cs.PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("pad", 32),
-    ("corr_cnt", 9), ("mask", HDR_BITS_MAX),
+    ("prof", cs.PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("ers", cs.ERS_FLAGS),
+    ("pad", HDR_PAD), ("corr_cnt", 9), ("mask", HDR_BITS_MAX),
 ]
+ERS_KINDS = [{"drop": 0, "used": 0}, {"drop": 0, "used": 1}, {"drop": 1, "used": 0}]
 OUT_LATENCY = 8
 FETCH_LATENCY = 3
 ILV_MAX = 4
@@ -25,7 +27,7 @@ ROWS = 1024
 
 SLOT = [("lowconf", 1), ("timeout", 1), ("rescued", 1), ("uncorr", 1), ("corr_cnt", 9)]
 USER = [
-    ("eop_slot", (SLOT, 3)), ("abort_ilv", 2), ("eop_ilv", 2), ("overrun", 1), ("lowconf", 1), ("timeout", 1), ("rescued", 1), ("uncorr", 1),
+    ("mark_err", 1), ("eop_ers", (cs.ERS_FLAGS, 4)), ("eop_slot", (SLOT, 3)), ("abort_ilv", 2), ("eop_ilv", 2), ("overrun", 1), ("lowconf", 1), ("timeout", 1), ("rescued", 1), ("uncorr", 1),
     ("corr_cnt", 9), ("eop_tag", 8), ("eop_kind", 1), ("eop_idx", 6), ("eop", 1),
     ("abort_tag", 8), ("abort_kind", 1), ("abort", 1), ("sop_tag", 8), ("sop_kind", 1),
     ("sop_idx", 6), ("rej", 1), ("sop", 1), ("nodata", 1),
@@ -73,7 +75,7 @@ class Stream:
 
     def new_row(self):
         self.rows.append({
-            "side": {"valid": 1},
+            "side": {"valid": 1, "mark_err": int(self.rng.random() < 0.1)},
             "symbols": [self.rng.randrange(1 << GF_M) for _ in range(W)],
             "abort_of": None,
         })
@@ -172,15 +174,16 @@ class Stream:
         corr += [{"offset": self.rng.randrange(n), "value": self.rng.randrange(1, 1 << GF_M)}
                  for _ in range(cs.CORR_MAX - ncorr)]
         return {"prof": {"tag": word.tag, "n": n}, "fail": 0, "rescued": 0, "lowconf": 0,
-                "ncorr": ncorr, "corr": corr}
+                "ers": dict(self.rng.choice(ERS_KINDS)), "ncorr": ncorr, "corr": corr}
 
     def random_hdr_desc(self, word, n):
         """Changed bits over the header's symbols, which start at symbol 0."""
         bits = min(n * GF_M, HDR_BITS_MAX)
         mask = self.rng.getrandbits(bits)
+        # flags in a header word must not reach the status
         return {"prof": {"tag": word.tag}, "fail": 0, "rescued": 0,
-                "lowconf": self.rng.getrandbits(1), "corr_cnt": bin(mask).count("1"),
-                "mask": mask}
+                "lowconf": self.rng.getrandbits(1), "ers": dict(self.rng.choice(ERS_KINDS)),
+                "corr_cnt": bin(mask).count("1"), "mask": mask}
 
     # expected output
     def expected(self):
@@ -211,6 +214,7 @@ class Stream:
             data = 0
             if tvalid:
                 user["nodata"] = int(not side["valid"])
+                user["mark_err"] = side.get("mark_err", 0)
                 for name in ("sop", "rej", "sop_idx", "sop_kind", "sop_tag"):
                     user[name] = side.get(name, 0)
                 if side.get("abort"):
@@ -238,6 +242,7 @@ class Stream:
                                     timeout=word.timeout)
                         user["eop_slot"] = [self.slot_status(word, slot)
                                             for slot in range(1, word.depth)]
+                        user["eop_ers"] = [word.descs[slot]["ers"] for slot in range(word.depth)]
                 if side["valid"]:
                     for j, symbol in enumerate(beat["symbols"]):
                         data |= symbol << (j * GF_M)
@@ -638,5 +643,72 @@ async def random_blocks(dut):
                 word.timeouts[slot] = int(rng.random() < 0.1)
         if rng.random() < 0.3:
             stream.skip(rng.randrange(1, 2 * W))
+    stream.idle(2)
+    await check(dut, stream)
+
+
+def full_desc(stream, word, n, slot):
+    """CORR_MAX corrections over the whole codeword, its first and last symbol included."""
+    desc = stream.random_desc(word, n, ncorr=cs.CORR_MAX)
+    step = (n - 1) / (cs.CORR_MAX - 1)
+    desc["corr"] = [{"offset": round(j * step), "value": stream.rng.randrange(1, 1 << GF_M)}
+                    for j in range(cs.CORR_MAX)]
+    return desc
+
+
+@cocotb.test()
+async def erasure_flags(dut):
+    """Each codeword slot of an ending block reports its own erasure flags, also when it is
+    uncorrectable, rescued or timed out, while headers, overruns and slots at or above I report
+    none, and every beat carries its marker error."""
+    rng = random.Random(16)
+    stream = Stream(rng, first_row=900)
+    stream.idle(3)
+    n = 11 * W + 4
+    word = stream.codeword(n, tag=1, ilv=2)
+    for slot, kind in enumerate([1, 2, 1, 2]):
+        word.descs[slot]["ers"] = dict(ERS_KINDS[kind])
+    word.descs[0].update(fail=1)
+    word.descs[1].update(fail=1, rescued=1)
+    word.timeouts[0] = 1
+    word.descs[3].update(fail=1)
+    word = stream.codeword(n, tag=2, ilv=1)
+    word.descs[0]["ers"] = dict(ERS_KINDS[2])
+    word.descs[1]["ers"] = dict(ERS_KINDS[1])
+    word.timeouts[0] = 1
+    stream.skip(W - stream.pos if stream.pos < W else 0)
+    stream.codeword(W // 2, kind=1, tag=3, side_ilv=2).descs[0]["ers"] = dict(ERS_KINDS[1])
+    stream.skip(W // 2)
+    stream.codeword(W // 2, kind=1, tag=4, overrun=True)
+    stream.skip(W // 2)
+    for kind in range(3):
+        word = stream.codeword(n, tag=5 + kind)
+        word.descs[0]["ers"] = dict(ERS_KINDS[kind])
+        word.descs[0]["fail"] = int(kind == 1)
+    for ilv in (1, 2, 2, 1, 0):
+        word = stream.codeword(block_length(rng, ilv), tag=10 + ilv, ilv=ilv)
+        for desc in word.descs:
+            desc["fail"] = int(rng.random() < 0.3)
+            desc["rescued"] = int(desc["fail"] and rng.random() < 0.5)
+    for row in stream.rows:
+        if row["side"]["valid"]:
+            row["side"]["mark_err"] = int(rng.random() < 0.3)
+    stream.idle(2)
+    await check(dut, stream)
+
+
+@cocotb.test()
+async def many_corrections_split_rows(dut):
+    """Blocks of every depth end and start in the same row with CORR_MAX corrections in every
+    codeword, spread over the codeword from its first to its last symbol, so one row takes the
+    corrections of two blocks, 2·I codewords."""
+    rng = random.Random(17)
+    stream = Stream(rng, first_row=100)
+    stream.idle(4)
+    stream.skip(3)
+    for index, ilv in enumerate([2, 2, 1, 2, 0, 1, 1, 2, 0, 0, 2]):
+        n = 11 * W + rng.randrange(W)
+        word = stream.codeword(n, tag=60 + index, ilv=ilv)
+        word.descs = [full_desc(stream, word, n, slot) for slot in range(word.depth)]
     stream.idle(2)
     await check(dut, stream)
