@@ -60,6 +60,27 @@ module crs_rx_out_chk
     else $error("status of codeword %0d beyond the block", slot);
   end
 
+  // erasure flags, of payload codewords of the block only
+  for (genvar slot = 0; slot < ILV_MAX; slot++) begin : g_ers
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !user.eop || (user.eop_kind == KIND_HEADER) || (slot >= ilv_depth(
+        user.eop_ilv
+    )) |-> user.eop_ers[slot] == '0)
+    else $error("erasure flags of codeword %0d without a payload end", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !(user.eop_ers[slot].used && user.eop_ers[slot].drop))
+    else $error("erasures of codeword %0d both used and dropped", slot);
+
+    cp_ers_used :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        m_axis_rx_tvalid && user.eop_ers[slot].used);
+
+    cp_ers_drop :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        m_axis_rx_tvalid && user.eop_ers[slot].drop);
+  end
+
   // marks of one beat
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(user.sop && user.rej))
   else $error("beat holds both a start and a rejected strobe");
@@ -90,7 +111,7 @@ module crs_rx_out_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !user.eop |-> user.eop_idx == '0 && user.eop_kind == KIND_PAYLOAD && user.eop_tag == '0 &&
       user.corr_cnt == '0 && !user.uncorr && !user.rescued && !user.timeout && !user.lowconf &&
-      !user.overrun && user.eop_ilv == '0)
+      !user.overrun && user.eop_ilv == '0 && user.eop_ers == '0)
   else $error("end status without an end");
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -117,6 +138,32 @@ module crs_rx_out_chk
   cp_block_end :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_axis_rx_tvalid && user.eop && user.eop_ilv == 2'd2);
+
+  cp_ers_uncorr :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.uncorr && (user.eop_ers[0] != '0));
+
+  cp_ers_rescued :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.rescued && (user.eop_ers[0] != '0));
+
+  cp_ers_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.timeout && (user.eop_ers[0] != '0));
+
+  cp_mark_err :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.mark_err);
+
+  // more corrections applied than an errors-only decode with flips can give
+  cp_many_corrections :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.eop && (user.eop_kind == KIND_PAYLOAD) &&
+      (int'(user.corr_cnt) > T_MAX + ETA_MAX_ALL));
+
+  cp_many_corrections_slot :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_axis_rx_tvalid && user.eop && (int'(user.eop_slot[ILV_MAX-2].corr_cnt) > T_MAX + ETA_MAX_ALL));
 
   cp_block_abort :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
