@@ -80,9 +80,10 @@ HBANK_DESC = [
     ("seqs", 5), ("mode", 2), ("k", 6), ("n", 6), ("m", 3), ("info_bits", 9),
     ("parity_bits", 5), ("word_bits", 9), ("syms", 6),
 ]
+HDR_DESC_PAD = cs.width(cs.DESC) - cs.width(cs.PROFILE) - 5 - 9 - 384
 HDR_DESC = [
-    ("prof", cs.PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("pad", 32),
-    ("corr_cnt", 9), ("mask", 384),
+    ("prof", cs.PROFILE), ("fail", 1), ("rescued", 1), ("lowconf", 1), ("ers", cs.ERS_FLAGS),
+    ("pad", HDR_DESC_PAD), ("corr_cnt", 9), ("mask", 384),
 ]
 MODE_CODES = {"cyclic": 0, "squaring": 1, "hybrid": 2}
 
