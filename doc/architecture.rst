@@ -190,13 +190,35 @@ merges. A merge that meets a fetched entry, in the same cycle or later, is
 dropped, and a fetch of an entry whose soft work was claimed and never merged
 reports a timeout.
 
-The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 21)
+The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 37)
 clears the corrections above it in every word the queue stores or returns. A
 header mask shares those bits and is cut with them. The top passes
-``CORR_MAX`` when ``T_LIMIT`` is 16. Below that it passes ``T_LIMIT`` +
-``ETA_MAX``, the most that a rescue changes, or the corrections that a mask of
-``HDR_BITS`` bits fills when they are more, so no word of such a build is cut.
-Only the layout of the unit alone cuts corrections and masks.
+``CORR_MAX`` when ``T_LIMIT`` is 16. Below that it passes 2·``T_LIMIT`` +
+``ETA_MAX``, the most that a Chase decode with erasures changes, or the
+corrections that a mask of ``HDR_BITS`` bits fills when they are more, so no
+word of such a build is cut. Only the layout of the unit alone cuts
+corrections and masks.
+
+The RAM stores the descriptor fields above the corrections, the first
+``CORR_LIMIT`` corrections and, when these do not reach it, the 9-bit count of
+a header, so its width and its number of ``fakeram7_256x256`` columns follow
+``CORR_LIMIT``.
+
+.. list-table:: Descriptor RAM width
+   :header-rows: 1
+
+   * - ``CORR_LIMIT``
+     - Word
+     - Macro columns
+   * - 37 (large and small builds)
+     - 798 bits
+     - 4
+   * - 9 (reduced build, t = 4)
+     - 247 bits
+     - 1
+   * - 4 (layout of the unit alone)
+     - 147 bits
+     - 1
 
 ``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. Rows
 arrive one a cycle, so the distance between the row in hand and an entry's
@@ -221,12 +243,23 @@ two codewords only, as it does for single codewords. The end row carries
 codeword 0's status in the base fields and the others in ``eop_slot``. An
 abort reports the open block's kind, tag and depth.
 
+The erasure flags of codeword c of an ending payload block are copied to
+``eop_ers`` entry c from its descriptor, whatever its status, so that a
+codeword released with ``uncorr``, ``rescued`` or ``timeout`` keeps them.
+Headers, overruns and entries at or above I report none. ``mark_err`` of each
+beat is taken from the row's sideband, where the delay buffer carried it from
+the front end.
+
 The parameter ``CORR_LIMIT`` of ``crs_rx_out`` sets how many corrections of a
-descriptor are applied, and its default is ``CORR_MAX`` (21), every correction
+descriptor are applied, and its default is ``CORR_MAX`` (37), every correction
 a descriptor can hold. The top passes the value of ``crs_soft_queue``. A
 codeword with more corrections, which only the layout of the unit alone can
 receive, is patched at its first ``CORR_LIMIT`` corrections and still reports
-its full count.
+its full count. The corrections do not change the fetch schedule. Every lane
+compares its lane index with 2·``CORR_LIMIT`` corrections in stage 5 (74 at
+37) and XORs the hits, and the offsets of every correction are placed in stage
+4 in parallel, so a row takes all corrections of the 2·I codewords that it can
+hold in one cycle.
 
 Soft decoders
 -------------
@@ -234,7 +267,14 @@ Soft decoders
 ``crs_lrs_select`` streams every payload codeword and delivers its ETA_MAX
 least-reliable symbols six cycles after the end row. It keeps one list per
 codeword slot for the block that closes in a row and for the one that opens,
-``SLOTS`` slots each (default ``ILV_MAX``, 4). The top sets ``SLOTS`` from
+``SLOTS`` slots each (default ``ILV_MAX``, 4). Each list is kept twice, once
+over every symbol (``lrs_chase_list_q``) and once over the symbols whose mark
+bit in ``front_lrs_ers_q`` is clear (``lrs_chase_clean_q``), and both leave
+with the same strobe and entry. The list over every symbol is the least
+reliable of the unmarked and the marked list of the specification, so the
+marked list is not kept on its own. The two selections share the row decode
+and the lane masks and double the rank, pick and list stages. An unmarked
+list that finds fewer than ETA_MAX symbols ends in zero entries. The top sets ``SLOTS`` from
 ``ILV_LIMIT``, and a build with fewer slots supports interleave depths up to
 ``SLOTS`` only.
 
@@ -459,7 +499,7 @@ Memories
      - 512 words of two rows of 2·W + 32 bits
      - ``crs_ram_sp``
    * - soft-queue descriptors
-     - 256 words of 512 bits
+     - 256 words of 798 bits at ``CORR_LIMIT`` 37
      - ``crs_ram_sp``
    * - encoder delay line
      - 256 words of two beats (32 used)
