@@ -27,7 +27,8 @@ ROWS = 1024
 
 SLOT = [("lowconf", 1), ("timeout", 1), ("rescued", 1), ("uncorr", 1), ("corr_cnt", 9)]
 USER = [
-    ("mark_err", 1), ("eop_ers", (cs.ERS_FLAGS, 4)), ("eop_slot", (SLOT, 3)), ("abort_ilv", 2), ("eop_ilv", 2), ("overrun", 1), ("lowconf", 1), ("timeout", 1), ("rescued", 1), ("uncorr", 1),
+    ("mark_err", 1), ("eop_ers", (cs.ERS_FLAGS, 4)), ("eop_slot", (SLOT, 3)), ("abort_ilv", 2),
+    ("eop_ilv", 2), ("overrun", 1), ("lowconf", 1), ("timeout", 1), ("rescued", 1), ("uncorr", 1),
     ("corr_cnt", 9), ("eop_tag", 8), ("eop_kind", 1), ("eop_idx", 6), ("eop", 1),
     ("abort_tag", 8), ("abort_kind", 1), ("abort", 1), ("sop_tag", 8), ("sop_kind", 1),
     ("sop_idx", 6), ("rej", 1), ("sop", 1), ("nodata", 1),
