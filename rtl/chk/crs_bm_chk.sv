@@ -6,19 +6,20 @@ module crs_bm_chk
     parameter int unsigned ITER_PER_STAGE = 11,
     parameter int unsigned LATENCY        = 42
 ) (
-    input logic                     clk,
+    input logic                           clk,
     // disable iff samples the asynchronous reset by design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                     rst_n,
+    input logic                           rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                     in_valid,
-    input logic [T_W-1:0]           in_t,
-    input logic                     out_valid_q,
+    input logic                           in_valid,
+    input logic [      T_W-1:0]           in_t,
+    input logic [ERS_CNT_W-1:0]           in_rho,
+    input logic                           out_valid_q,
     // only the constant term is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [T_MAX:0][GF_M-1:0] out_lambda_q,
+    input logic [      T_MAX:0][GF_M-1:0] out_lambda_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [T_W-1:0]           out_len_q
+    input logic [      T_W-1:0]           out_len_q
 );
 
   // The first evaluation in Verilator can show a clock edge at time zero on the random initial
@@ -47,8 +48,9 @@ module crs_bm_chk
   end
 
   // inputs delayed by the latency
-  logic [LATENCY-1:0]          valid_line;
-  logic [LATENCY-1:0][T_W-1:0] t_line;
+  logic [LATENCY-1:0]                valid_line;
+  logic [LATENCY-1:0][      T_W-1:0] t_line;
+  logic [LATENCY-1:0][ERS_CNT_W-1:0] rho_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,13 +61,18 @@ module crs_bm_chk
   end
 
   always_ff @(posedge clk) begin
-    t_line <= {t_line[LATENCY-2:0], in_t};
+    t_line   <= {t_line[LATENCY-2:0], in_t};
+    rho_line <= {rho_line[LATENCY-2:0], in_rho};
   end
 
   // inputs
   a_t_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid |-> (in_t >= T_W'(1)) && (in_t <= T_W'(PAR / 2)));
+
+  a_rho_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    in_valid |-> 32'(in_rho) <= 32'({in_t, 1'b0}));
 
   a_input_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -78,7 +85,7 @@ module crs_bm_chk
 
   a_len_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    out_valid_q |-> {1'b0, out_len_q} <= {t_line[LATENCY-1], 1'b0});
+    out_valid_q |-> 32'(out_len_q) + 32'(rho_line[LATENCY-1]) <= 32'({t_line[LATENCY-1], 1'b0}));
 
   a_lambda_scale :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -96,6 +103,7 @@ bind crs_bm crs_bm_chk #(
     .rst_n       (rst_n),
     .in_valid    (in_valid),
     .in_t        (in_t),
+    .in_rho      (in_rho),
     .out_valid_q (out_valid_q),
     .out_lambda_q(out_lambda_q),
     .out_len_q   (out_len_q)

@@ -11,10 +11,11 @@ module crs_bm
     input logic clk,
     input logic rst_n,
 
-    input logic                       in_valid,
-    input logic [  PAR-1:0][GF_M-1:0] in_syn,
-    input logic [  T_W-1:0]           in_t,
-    input logic [CTX_W-1:0]           in_ctx,
+    input logic                           in_valid,
+    input logic [      PAR-1:0][GF_M-1:0] in_syn,
+    input logic [      T_W-1:0]           in_t,
+    input logic [ERS_CNT_W-1:0]           in_rho,
+    input logic [    CTX_W-1:0]           in_ctx,
 
     output logic                       out_valid_q,
     output logic [  T_MAX:0][GF_M-1:0] out_lambda_q,
@@ -66,21 +67,28 @@ module crs_bm
     logic [Cells-1:0][GF_M-1:0]    theta;
     logic [GF_M-1:0]               gamma;
     logic [LenW-1:0]               len;
+    logic [LenW-1:0]               steps;
     logic [T_W-1:0]                t;
     logic [OmegaLen-1:0][GF_M-1:0] syn;
     logic [CTX_W-1:0]              ctx;
   } ibm_state_t;
 
-  // initial state
-  ibm_state_t init_state;
+  // initial state, T_rho to T_2t-1 at the bottom of the array
+  ibm_state_t                      init_state;
+  logic       [ PAR-1:0][GF_M-1:0] init_syn;
+  logic       [LenW-1:0]           init_steps;
+
+  assign init_syn   = in_syn >> (GF_M * 32'(in_rho));
+  assign init_steps = (32'(in_rho) < 32'({in_t, 1'b0})) ? LenW'({in_t, 1'b0}) - LenW'(in_rho) : '0;
 
   always_comb begin
     init_state = '0;
     for (int unsigned pos = 0; pos < PAR; pos++) begin
-      if ((T_W + 1)'(pos) < {in_t, 1'b0}) begin
-        init_state.delta[pos] = in_syn[pos];
+      if (LenW'(pos) < init_steps) begin
+        init_state.delta[pos] = init_syn[pos];
       end
     end
+    init_state.steps = init_steps;
     init_state.delta[3*TCap] = sym_t'(1);
     init_state.theta = init_state.delta;
     init_state.gamma = sym_t'(1);
@@ -119,9 +127,9 @@ module crs_bm
       assign load_state = stage_next[stage-1];
     end
 
-    // iterations past 2t only shift the array down, so Lambda always leaves at LambdaBase
+    // iterations past 2t - rho only shift the array down, so Lambda always leaves at LambdaBase
     assign iter = IterW'(stage * ITER_PER_STAGE) + IterW'(count);
-    assign update = (T_W + 1)'(iter) < {state.t, 1'b0};
+    assign update = 32'(iter) < 32'(state.steps);
     assign gain = update ? state.gamma : sym_t'(1);
     assign disc = update ? state.delta[0] : '0;
     assign swap = (disc != '0) && ({state.len, 1'b0} <= (LenW + 1)'(iter));

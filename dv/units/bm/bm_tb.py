@@ -69,8 +69,35 @@ def error_syndromes(rng, errors):
     return list(syn)
 
 
-def expected(syn, t):
-    conn, length = berlekamp_massey(syn[:2 * t])
+def erasure_syndromes(rng, errors, erasures, value_fn=None):
+    """Forney syndromes T = Gamma * S mod x^PAR of errors and erasures, with the error offsets."""
+    n = rng.randint(2 * T_MAX + 1, N_FULL)
+    offsets = rng.sample(range(n), errors + erasures)
+    error_at, erased_at = offsets[:errors], offsets[errors:]
+    powers = np.arange(FCR, FCR + PAR)
+    gamma = galois.Poly([1], field=GF)
+    for offset in erased_at:
+        gamma = gamma * galois.Poly([ALPHA ** (n - 1 - offset), 1], field=GF)
+
+    def forney(offset, value):
+        syn = value * (ALPHA ** (n - 1 - offset)) ** powers
+        product = gamma * galois.Poly(syn[::-1], field=GF)
+        coeffs = list(product.coeffs[::-1]) + [GF(0)] * PAR
+        return GF(coeffs[:PAR])
+
+    values = value_fn(forney, error_at) if value_fn else [
+        GF(rng.randrange(1, 1 << M)) for _ in error_at]
+    total = GF.Zeros(PAR)
+    for offset, value in zip(error_at, values):
+        total = total + forney(offset, value)
+    # erasure values drop out of T whatever they are
+    for offset in erased_at:
+        total = total + forney(offset, GF(rng.randrange(1 << M)))
+    return list(total)
+
+
+def expected(syn, t, rho=0):
+    conn, length = berlekamp_massey(syn[rho:2 * t])
     lam = [int(c) for c in conn]
     product = (galois.Poly(conn[::-1], field=GF) * galois.Poly(syn[:2 * t][::-1], field=GF))
     coeffs = [int(c) for c in product.coeffs[::-1]]
@@ -79,12 +106,13 @@ def expected(syn, t):
 
 
 class Case:
-    def __init__(self, rng, syn, t, label):
+    def __init__(self, rng, syn, t, label, rho=0):
         self.syn = syn
         self.t = t
+        self.rho = rho
         self.label = label
         self.ctx = rng.randrange(1 << CTX_W)
-        self.lam, self.length, self.omega = expected(syn, t)
+        self.lam, self.length, self.omega = expected(syn, t, rho)
 
     def word(self):
         return sum(int(s) << (i * M) for i, s in enumerate(self.syn))
@@ -101,6 +129,24 @@ def build_cases(rng):
         top[2 * t - 1] = GF(rng.randrange(1, 1 << M))
         cases.append(Case(rng, top, t, f"t={t} length 2t"))
         cases.append(Case(rng, [GF(0)] * PAR, t, f"t={t} zero"))
+    for t in (2, 8, 16):
+        for rho in sorted({1, 2, t, 2 * t - 3, 2 * t - 1, 2 * t}):
+            if rho < 1 or rho > 2 * t:
+                continue
+            for errors in sorted({0, (2 * t - rho) // 2, (2 * t - rho) // 2 + 1}):
+                syn = erasure_syndromes(rng, errors, rho)
+                case = Case(rng, syn, t, f"t={t} rho={rho} errors={errors}", rho)
+                # within the bound the model's L is the error count
+                assert 2 * errors + rho > 2 * t or case.length == errors, case.label
+                cases.append(case)
+    for t in (2, 16):
+        cases.append(Case(rng, [GF(rng.randrange(1 << M)) for _ in range(PAR)], t,
+                          f"t={t} rho=1 random", 1))
+        # two errors at rho = 2t - 2 with the last Forney syndrome zero, so that the solver ends
+        # with L = 1 over a constant Lambda
+        for _ in range(2):
+            syn = erasure_syndromes(rng, 2, 2 * t - 2, last_zero(rng, t))
+            cases.append(Case(rng, syn, t, f"t={t} rho=2t-2 last T zero", 2 * t - 2))
     for _ in range(3):
         lone = [GF(0)] * PAR
         lone[0] = GF(rng.randrange(1, 1 << M))
@@ -109,6 +155,17 @@ def build_cases(rng):
         cases.append(Case(rng, lone, 1, "t=1 a,0"))
     rng.shuffle(cases)
     return cases
+
+
+def last_zero(rng, t):
+    """Error values of two errors that make T_(2t-1) zero."""
+    def values(forney, error_at):
+        first = GF(rng.randrange(1, 1 << M))
+        lead = [forney(offset, GF(1))[2 * t - 1] for offset in error_at]
+        if lead[1] == 0:
+            return [first, GF(rng.randrange(1, 1 << M))]
+        return [first, first * lead[0] / lead[1]]
+    return values
 
 
 def normalize(values, scale):
@@ -133,6 +190,10 @@ def check(case, lam_word, omega_word, length, ctx):
         return problems + ["Lambda_0 is zero"]
     lam_norm = normalize(lam, lam[0])
     omega_norm = normalize(omega, lam[0])
+    if "last T zero" in case.label and case.syn[2 * case.t - 1] == 0:
+        degree = max([i for i, v in enumerate(lam) if v] or [0])
+        if length == degree:
+            problems.append(f"L {length} equals deg Lambda")
     if len(case.lam) <= T_MAX + 1:
         want = case.lam + [0] * (T_MAX + 1 - len(case.lam))
         if lam_norm != want:
@@ -156,6 +217,7 @@ async def run_cases(dut, cases, gaps):
     dut.in_valid.value = 0
     dut.in_syn.value = 0
     dut.in_t.value = 0
+    dut.in_rho.value = 0
     dut.in_ctx.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
@@ -190,11 +252,13 @@ async def run_cases(dut, cases, gaps):
         if case is not None:
             dut.in_syn.value = case.word()
             dut.in_t.value = case.t
+            dut.in_rho.value = case.rho
             dut.in_ctx.value = case.ctx
             sent.append((cycle, case))
         else:
             dut.in_syn.value = random.getrandbits(PAR * M)
             dut.in_t.value = random.randrange(1 << T_W)
+            dut.in_rho.value = random.randrange(64)
     for line in failures[:8]:
         dut._log.error(line)
     assert not failures, f"{len(failures)} failing results"
