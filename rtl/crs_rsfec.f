@@ -7,7 +7,11 @@ rtl/common/crs_syndrome.sv
 rtl/ram/crs_ram_sp.sv
 rtl/ram/crs_ram_tp.sv
 rtl/rx/crs_rx_front.sv
+rtl/rx/crs_erasure_pow.sv
+rtl/rx/crs_erasure.sv
+rtl/rx/crs_ers_queue.sv
 rtl/rx/crs_bm.sv
+rtl/rx/crs_key_equation.sv
 rtl/rx/crs_chien_start.sv
 rtl/rx/crs_chien_replay.sv
 rtl/rx/crs_chien_lane.sv
@@ -45,9 +49,6 @@ rtl/tx/crs_encoder.sv
 rtl/regs/crs_hbank.sv
 rtl/regs/crs_regs.sv
 rtl/top/crs_rsfec_top.sv
-rtl/rx/crs_erasure_pow.sv
-rtl/rx/crs_erasure.sv
-rtl/rx/crs_key_equation.sv
 rtl/rx/crs_rx_marks.sv
 rtl/rx/crs_rx_runs.sv
 rtl/rx/crs_chien_errata_horner.sv

@@ -5,6 +5,7 @@ rtl/chk/crs_soft_queue_chk.sv
 rtl/chk/crs_rx_out_chk.sv
 rtl/chk/crs_chien_forney_chk.sv
 rtl/chk/crs_syndrome_chk.sv
+rtl/chk/crs_ers_queue_chk.sv
 rtl/chk/crs_bm_chk.sv
 rtl/chk/crs_hdr_ctx_chk.sv
 rtl/chk/crs_hdr_dec_chk.sv
