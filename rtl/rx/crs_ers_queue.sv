@@ -102,7 +102,10 @@ module crs_ers_queue
   end
 
   // use rule
+  // the entry is read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   crs_ers_count_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
   crs_ers_flags_t head_flags;
   crs_ers_t       head_ers;
 

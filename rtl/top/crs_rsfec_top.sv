@@ -64,14 +64,16 @@ module crs_rsfec_top
   localparam int unsigned Par = 2 * T_LIMIT;
   localparam int unsigned BmStages = (Par + CW_MIN_CYCLES - 1) / CW_MIN_CYCLES;
   localparam int unsigned BmIters = (Par + BmStages - 1) / BmStages;
+  localparam int unsigned ErsStages = (Par + CW_MIN_CYCLES) / CW_MIN_CYCLES;
+  localparam int unsigned ErsIters = (Par + ErsStages) / ErsStages;
 
-  // A stored word keeps the corrections of a rescue (the t of its decode and the
+  // A stored word keeps the corrections of a rescue (the 2t errata of its decode and the
   // flipped LRS) and the header masks that share its bits. Below T_MAX both are
   // cut to what the build can produce.
   localparam int unsigned CorrW = $bits(crs_corr_t);
   localparam int unsigned MaskCorrs = (HDR_BITS + CorrW - 1) / CorrW;
   localparam int unsigned CorrLimit = (T_LIMIT == T_MAX) ? CORR_MAX :
-      ((T_LIMIT + ETA_MAX > MaskCorrs) ? T_LIMIT + ETA_MAX : MaskCorrs);
+      ((2 * T_LIMIT + ETA_MAX > MaskCorrs) ? 2 * T_LIMIT + ETA_MAX : MaskCorrs);
 
   if (T_LIMIT < 1 || T_LIMIT > T_MAX || (RESET_N - RESET_K) / 2 > T_LIMIT) begin : g_limit_check
     $error("crs_rsfec_top: T_LIMIT must lie between 1 and T_MAX and cover the reset profile");
@@ -264,12 +266,141 @@ module crs_rsfec_top
     syn_bm_ctx_q.entry = syn_out_ctx_q.entry + QIDX_W'(syn_out_slot_q);
   end
 
-  // key equation
-  logic                                bm_chien_valid_q;
-  logic          [  T_MAX:0][GF_M-1:0] bm_chien_lambda_q;
-  logic          [T_MAX-1:0][GF_M-1:0] bm_chien_omega_q;
-  logic          [  T_W-1:0]           bm_chien_len_q;
-  crs_hard_ctx_t                       bm_chien_ctx_q;
+  // erasure runs of each payload block
+  logic                         front_ers_valid_q;
+  logic           [  ILV_W-1:0] front_ers_ilv_q;
+  crs_ers_count_t [ILV_MAX-1:0] front_ers_cw_q;
+
+  if (BEAT_SYMS % 16 == 0) begin : g_runs
+    crs_rx_runs #(
+        .BEAT_SYMS(BEAT_SYMS)
+    ) u_rx_runs (
+        .clk        (clk),
+        .rst_n      (dp_rst_n),
+        .in_marks   (front_rx_marks_q),
+        .in_ers     ('0),
+        .out_valid_q(front_ers_valid_q),
+        .out_ilv_q  (front_ers_ilv_q),
+        .out_cw_q   (front_ers_cw_q)
+    );
+  end else begin : g_no_runs
+    // Without marks every codeword of a block has empty runs, so the end marks are delayed as
+    // crs_rx_runs would give them.
+    localparam int unsigned RunsLag = 7;
+
+    logic [RunsLag-1:0]             runs_valid_q;
+    logic [RunsLag-1:0][ ILV_W-1:0] runs_ilv_q;
+    logic [RunsLag-1:0][QIDX_W-1:0] runs_entry_q;
+
+    always_ff @(posedge clk or negedge dp_rst_n) begin
+      if (!dp_rst_n) begin
+        runs_valid_q <= '0;
+      end else begin
+        runs_valid_q <= {runs_valid_q[RunsLag-2:0], syn_eop && !syn_abort};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      runs_ilv_q   <= {runs_ilv_q[RunsLag-2:0], front_rx_marks_q.eop_prof.ilv};
+      runs_entry_q <= {runs_entry_q[RunsLag-2:0], front_rx_marks_q.eop_entry};
+    end
+
+    always_comb begin
+      front_ers_valid_q = runs_valid_q[RunsLag-1];
+      front_ers_ilv_q   = runs_ilv_q[RunsLag-1];
+      front_ers_cw_q    = '0;
+      for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
+        front_ers_cw_q[slot].entry = runs_entry_q[RunsLag-1] + QIDX_W'(slot);
+      end
+    end
+  end
+
+  // syndromes paired with their runs
+  localparam int unsigned ErsQueueDelay = 2;
+
+  logic                             queue_ers_valid_q;
+  logic         [Par-1:0][GF_M-1:0] queue_ers_syn_q;
+  crs_ers_in_t                      queue_ers_in_q;
+  crs_ers_ctx_t                     queue_ers_ctx_q;
+
+  crs_ers_queue #(
+      .GF_M     (GF_M),
+      .PAR      (Par),
+      .ILV_LIMIT(ILV_LIMIT),
+      .SYN_DELAY(ErsQueueDelay)
+  ) u_ers_queue (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .in_syn_valid (syn_bm_valid_q),
+      .in_syn       (syn_bm_syn_q),
+      .in_syn_ctx   (syn_bm_ctx_q),
+      .in_runs_valid(front_ers_valid_q),
+      .in_runs_ilv  (front_ers_ilv_q),
+      .in_runs_cw   (front_ers_cw_q),
+      .out_valid_q  (queue_ers_valid_q),
+      .out_syn_q    (queue_ers_syn_q),
+      .out_ers_q    (queue_ers_in_q),
+      .out_ctx_q    (queue_ers_ctx_q)
+  );
+
+  // erasure locator and Forney syndromes
+  logic                             ers_bm_valid_q;
+  logic         [Par-1:0][GF_M-1:0] ers_bm_forney_q;
+  logic         [  Par:0][GF_M-1:0] ers_bm_gamma_q;
+  crs_ers_ctx_t                     ers_bm_ctx_q;
+  // the erasures travel in the context as well
+  /* verilator lint_off UNUSEDSIGNAL */
+  crs_ers_t                         ers_out_ers_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  crs_erasure #(
+      .GF_M          (GF_M),
+      .GF_POLY       (GF_POLY),
+      .PAR           (Par),
+      .STAGES        (ErsStages),
+      .ITER_PER_STAGE(ErsIters),
+      .CTX_W         ($bits(crs_ers_ctx_t))
+  ) u_rx_erasure (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .in_valid    (queue_ers_valid_q),
+      .in_syn      (queue_ers_syn_q),
+      .in_ers      (queue_ers_in_q),
+      .in_ctx      (queue_ers_ctx_q),
+      .out_valid_q (ers_bm_valid_q),
+      .out_forney_q(ers_bm_forney_q),
+      .out_gamma_q (ers_bm_gamma_q),
+      .out_ers_q   (ers_out_ers_q),
+      .out_ctx_q   (ers_bm_ctx_q)
+  );
+
+  // error locator, with Gamma and T carried along for the evaluator
+  typedef struct packed {
+    logic [Par:0][GF_M-1:0]   gamma;
+    logic [Par-1:0][GF_M-1:0] forney;
+    crs_ers_ctx_t             ers;
+  } bm_ctx_t;
+
+  typedef struct packed {
+    logic [Par:0][GF_M-1:0] gamma;
+    crs_ers_ctx_t           ers;
+  } keq_ctx_t;
+
+  bm_ctx_t                       ers_bm_solver_ctx;
+  logic                          bm_keq_valid_q;
+  logic    [  T_MAX:0][GF_M-1:0] bm_keq_lambda_q;
+  // the solver's own evaluator serves the Chase lanes only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [T_MAX-1:0][GF_M-1:0] bm_keq_omega_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [  T_W-1:0]           bm_keq_len_q;
+  bm_ctx_t                       bm_keq_ctx_q;
+
+  assign ers_bm_solver_ctx = '{
+          gamma: ers_bm_gamma_q,
+          forney: ers_bm_forney_q,
+          ers: ers_bm_ctx_q
+      };
 
   crs_bm #(
       .GF_M          (GF_M),
@@ -277,20 +408,72 @@ module crs_rsfec_top
       .PAR           (Par),
       .STAGES        (BmStages),
       .ITER_PER_STAGE(BmIters),
-      .CTX_W         ($bits(crs_hard_ctx_t))
+      .CTX_W         ($bits(bm_ctx_t))
   ) u_rx_bm (
       .clk         (clk),
       .rst_n       (dp_rst_n),
-      .in_valid    (syn_bm_valid_q),
-      .in_syn      (syn_bm_syn_q),
-      .in_t        (syn_bm_ctx_q.prof.t),
-      .in_ctx      (syn_bm_ctx_q),
-      .out_valid_q (bm_chien_valid_q),
-      .out_lambda_q(bm_chien_lambda_q),
-      .out_omega_q (bm_chien_omega_q),
-      .out_len_q   (bm_chien_len_q),
-      .out_ctx_q   (bm_chien_ctx_q)
+      .in_valid    (ers_bm_valid_q),
+      .in_syn      (ers_bm_forney_q),
+      .in_t        (ers_bm_ctx_q.hard.prof.t),
+      .in_rho      (ers_bm_ctx_q.ers.rho),
+      .in_ctx      (ers_bm_solver_ctx),
+      .out_valid_q (bm_keq_valid_q),
+      .out_lambda_q(bm_keq_lambda_q),
+      .out_omega_q (bm_keq_omega_q),
+      .out_len_q   (bm_keq_len_q),
+      .out_ctx_q   (bm_keq_ctx_q)
   );
+
+  // errata evaluator
+  keq_ctx_t                     bm_keq_solver_ctx;
+  logic                         keq_out_valid_q;
+  logic     [Par-1:0][GF_M-1:0] keq_out_omega_q;
+  logic     [T_MAX:0][GF_M-1:0] keq_out_lambda_q;
+  logic     [T_W-1:0]           keq_out_len_q;
+  keq_ctx_t                     keq_out_ctx_q;
+
+  assign bm_keq_solver_ctx = '{gamma: bm_keq_ctx_q.gamma, ers: bm_keq_ctx_q.ers};
+
+  crs_key_equation #(
+      .GF_M       (GF_M),
+      .GF_POLY    (GF_POLY),
+      .PAR        (Par),
+      .FOLD_CYCLES(CW_MIN_CYCLES),
+      .CTX_W      ($bits(keq_ctx_t))
+  ) u_rx_key_equation (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .in_valid    (bm_keq_valid_q),
+      .in_lambda   (bm_keq_lambda_q),
+      .in_len      (bm_keq_len_q),
+      .in_forney   (bm_keq_ctx_q.forney),
+      .in_t        (bm_keq_ctx_q.ers.hard.prof.t),
+      .in_ctx      (bm_keq_solver_ctx),
+      .out_valid_q (keq_out_valid_q),
+      .out_omega_q (keq_out_omega_q),
+      .out_lambda_q(keq_out_lambda_q),
+      .out_len_q   (keq_out_len_q),
+      .out_ctx_q   (keq_out_ctx_q)
+  );
+
+  // solver results to the root search, zero above 2 T_LIMIT
+  logic                                 keq_chien_valid_q;
+  logic         [    T_MAX:0][GF_M-1:0] keq_chien_lambda_q;
+  logic         [    T_W-1:0]           keq_chien_len_q;
+  logic         [PAR_MAX-1:0][GF_M-1:0] keq_chien_omega_q;
+  logic         [  PAR_MAX:0][GF_M-1:0] keq_chien_gamma_q;
+  crs_ers_ctx_t                         keq_chien_ctx_q;
+
+  always_comb begin
+    keq_chien_valid_q  = keq_out_valid_q;
+    keq_chien_lambda_q = keq_out_lambda_q;
+    keq_chien_len_q    = keq_out_len_q;
+    keq_chien_omega_q  = '0;
+    keq_chien_gamma_q  = '0;
+    keq_chien_omega_q[Par-1:0] = keq_out_omega_q;
+    keq_chien_gamma_q[Par:0]   = keq_out_ctx_q.gamma;
+    keq_chien_ctx_q    = keq_out_ctx_q.ers;
+  end
 
   // solver latency, as crs_bm sets it from its products a cycle
   function automatic int unsigned bm_latency();
@@ -313,8 +496,12 @@ module crs_rsfec_top
   localparam int unsigned BlockEndRow = (BlockSymsMax + BEAT_SYMS - 1) / BEAT_SYMS + CW_GAP_MAX;
 
   // A set of syndromes leaves CW_MIN_CYCLES after the one before, so the sets of a
-  // block can follow those of a deeper block and lag its end row by the whole depth.
-  localparam int unsigned SolverLag = SYN_LATENCY + CW_MIN_CYCLES * (ILV_LIMIT - 1) + bm_latency();
+  // block can follow those of a deeper block and lag its end row by the whole depth. The
+  // erasure queue, the erasure unit and the evaluator follow at fixed latencies, the erasure
+  // unit's as crs_erasure sets it from its exponentiator of four bits a cycle.
+  localparam int unsigned ErsLatency = (N_W + 3) / 4 + ErsStages * ErsIters;
+  localparam int unsigned SolverLag = SYN_LATENCY + CW_MIN_CYCLES * (ILV_LIMIT - 1) +
+      ErsQueueDelay + 1 + ErsLatency + bm_latency() + KEY_EQ_LATENCY;
 
   // start values reach the head of the root search 8 cycles after the solver result
   localparam int unsigned ChienHeadLag = 8;
@@ -362,11 +549,11 @@ module crs_rsfec_top
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
       .front_chien_marks_q   (front_rx_marks_q),
-      .bm_chien_valid_q      (bm_chien_valid_q),
-      .bm_chien_lambda_q     (bm_chien_lambda_q),
-      .bm_chien_omega_q      (bm_chien_omega_q),
-      .bm_chien_len_q        (bm_chien_len_q),
-      .bm_chien_ctx_q        (bm_chien_ctx_q),
+      .bm_chien_valid_q      (keq_chien_valid_q),
+      .bm_chien_lambda_q     (keq_chien_lambda_q),
+      .bm_chien_omega_q      (keq_chien_omega_q[T_MAX-1:0]),
+      .bm_chien_len_q        (keq_chien_len_q),
+      .bm_chien_ctx_q        (keq_chien_ctx_q.hard),
       .chien_queue_wr_valid_q(chien_queue_wr_valid_q),
       .chien_queue_wr_entry_q(chien_queue_wr_entry_q),
       .chien_queue_wr_desc_q (chien_queue_wr_desc_q)
