@@ -14,7 +14,7 @@ module crs_bm
     input logic                           in_valid,
     input logic [      PAR-1:0][GF_M-1:0] in_syn,
     input logic [      T_W-1:0]           in_t,
-    input logic [ERS_CNT_W-1:0]           in_rho,
+    input logic [ERS_CNT_W-1:0]           in_rho = '0,
     input logic [    CTX_W-1:0]           in_ctx,
 
     output logic                       out_valid_q,
