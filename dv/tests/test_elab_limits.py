@@ -23,19 +23,20 @@ RELATIONS = {
                       "Chase guarantee",
 }
 
+# the reduced build with the replay that the erasure units need, as the Makefile gives it
+REDUCED = dict(runner.REDUCED, CHIEN_REPLAY=80)
 # the reduced build opened to 4-way blocks, with the replay, tags and queue that they need
-REDUCED_4WAY = dict(runner.REDUCED, ILV_LIMIT=4, CHIEN_REPLAY=168, CHIEN_TAGS=16,
-                    CHASE_QUEUE_DEPTH=32)
-# t up to 12, with the replay that its solver needs
-REDUCED_T12 = dict(runner.REDUCED, T_LIMIT=12, CHIEN_REPLAY=72, CHIEN_PICKS=2)
+REDUCED_4WAY = dict(REDUCED, ILV_LIMIT=4, CHIEN_REPLAY=168, CHIEN_TAGS=16, CHASE_QUEUE_DEPTH=32)
+# t up to 12, with the replay that its solver, erasure unit and evaluator need
+REDUCED_T12 = dict(REDUCED, T_LIMIT=12, CHIEN_REPLAY=120, CHIEN_PICKS=2)
 
 # a build that elaborates, and the one parameter that breaks the relation
 CASES = {
-    "replay": (runner.REDUCED, dict(ILV_LIMIT=2)),
+    "replay": (REDUCED, dict(ILV_LIMIT=2)),
     "tags": (REDUCED_4WAY, dict(CHIEN_TAGS=8)),
     "picks": (REDUCED_T12, dict(CHIEN_PICKS=1)),
-    "chase_queue": (runner.REDUCED, dict(CHASE_QUEUE_DEPTH=4)),
-    "chase_contexts": (runner.REDUCED, dict(CHASE_CONTEXTS=2)),
+    "chase_queue": (REDUCED, dict(CHASE_QUEUE_DEPTH=4)),
+    "chase_contexts": (REDUCED, dict(CHASE_CONTEXTS=2)),
 }
 
 
@@ -46,7 +47,7 @@ def elaborate(parameters):
 
 
 def test_reduced_elaborates():
-    result = elaborate(runner.REDUCED)
+    result = elaborate(REDUCED)
     assert result.returncode == 0, f"the reduced build stops: {result.stdout}{result.stderr}"
 
 
