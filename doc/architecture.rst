@@ -12,7 +12,9 @@ APB4 register block run on ``clk``.
 
    s_axis_rx -> crs_rx_front -+-> crs_delay_buffer ---------------> crs_rx_out -> m_axis_rx
                               |        | confidence rows              ^
-                              +-> crs_syndrome -> crs_bm ->           |
+                              +-> crs_syndrome -> crs_ers_queue ->    |
+                              |     crs_erasure -> crs_bm ->          |
+                              |     crs_key_equation ->               |
                               |        crs_chien_forney -> crs_soft_queue
                               +-> crs_lrs_select -> crs_chase --------^
                               +-> crs_hdr_dec ------------------------^
@@ -119,14 +121,51 @@ receive side, 1 in the encoder), the first ``SYN_LATENCY`` = 6 stages after
 the block's end row. An abort discards the open block. The encoder uses the
 same module.
 
+``crs_ers_queue`` pairs every syndrome set with the erasure runs of its
+codeword. The runs of a block leave ``crs_rx_runs`` together, 7 cycles after its
+end row, and are queued in codeword order. Each syndrome set is held for
+``SYN_DELAY`` = 2 cycles, which brings even the first set of a block behind its
+runs, and then leaves with the runs at the head of the queue. A set leaves at
+most ``SYN_LATENCY`` + 11·(I − 1) cycles after its end row, and a block of I
+codewords spans at least 11·I rows, so at most seven codewords wait for their
+sets and the queue has eight entries (two when ``ILV_LIMIT`` is 1). The use rule
+of the interface specification is applied as the set leaves. A codeword that
+does not use its erasures continues with ρ = 0 and no runs, so every later unit
+decodes it errors-only, and the outcome travels in the context
+(``crs_ers_ctx_t``) to the descriptor. The unit's latency is 3 cycles.
+
+``crs_erasure`` takes the syndromes with ρ and up to four runs of erased
+offsets, and gives the erasure locator Γ(x) and the Forney syndromes
+T(x) = Γ(x)·S(x) mod x^2t. A pipelined exponentiator gives the first locator
+α^(n−1−j) of each run and a constant multiplication by α^−1 the next ones, and
+every step multiplies both Γ and T by (1 + X·x). The 33 steps are folded into
+three stages of 11, so the unit takes a codeword every 11 cycles at any ρ up to
+32, with a fixed latency of 36 cycles, and a codeword whose erasures are not
+used leaves with Γ = 1 and T = S. The top sizes it for 2·``T_LIMIT`` + 1 steps
+in stages of at most 11.
+
 ``crs_bm`` is an inversionless Berlekamp-Massey solver folded into ``STAGES``
 stages of ``ITER_PER_STAGE`` iterations, which accepts one codeword every
-``ITER_PER_STAGE`` cycles. It runs 2t iterations on S_0 to S_{2t-1} and returns
-the error locator Lambda (scaled by a nonzero constant), the evaluator
-Omega = S·Lambda mod x^(2t) with the same scale, and the register length L, at
-a fixed latency of at most ``BM_LATENCY_MAX``.
+``ITER_PER_STAGE`` cycles. It takes T with ρ (``in_rho``), runs 2t − ρ
+iterations on T_ρ to T_{2t−1}, and returns the error locator Lambda (scaled by
+a nonzero constant) and the register length L, at a fixed latency of at most
+``BM_LATENCY_MAX`` (42 cycles at t = 16). An unused iteration only shifts the
+array, so Lambda leaves at the same cells for every ρ. With ρ = 0 it runs the
+2t iterations on S of errors-only decoding. L is returned as the solver found
+it, so a length that differs from the degree of Lambda reaches the root search.
+The unit also multiplies out Omega = S·Lambda mod x^(2t) from the low terms of
+its input, which the Chase lanes use. The hard path carries Γ and T through the
+solver's context instead.
 
-``crs_chien_forney`` delays the front-end marks by ``HARD_LATENCY`` = 168 cycles
+``crs_key_equation`` multiplies out the evaluator Ω(x) = Λ(x)·T(x) mod x^2t from
+the full T, because a solver loaded with T_ρ to T_2t−1 alone cannot give the
+low-order terms that the erasure values need. Its 408 products at t = 16 are
+folded over 11 cycles on 38 multipliers, with a fixed latency of
+``KEY_EQ_LATENCY`` = 12 cycles. Its outputs go to the root search as
+``keq_chien_*``: Λ, L, Ω and Γ, each zero above 2·``T_LIMIT`` terms, and the
+context.
+
+``crs_chien_forney`` delays the front-end marks by ``HARD_LATENCY`` = 216 cycles
 and replays each payload block's rows. The I solver results of a block are
 gathered before its start row is replayed, and the one that belongs to a
 replayed start has a ``start_row`` equal to the row, so aborted blocks, which
@@ -155,9 +194,35 @@ cycle. The unit stops elaboration when ``PICKS`` roots a cycle cannot take
 ``T_LIMIT`` roots every 11 cycles, and the top when the replay or the tags
 cannot serve its limits (Implementation, section Gate-level checks).
 
-``HARD_LATENCY`` covers the slowest block: 72 rows from its start row to its
-end row (65 beats and 8 idle cycles), 39 cycles until its fourth syndrome set
-leaves, 44 for the solver and 8 for the start values, 163 in all.
+``HARD_LATENCY`` covers the slowest block, a 4-way block of 65 beats and 8 idle
+cycles, from its start row to the start values of its last codeword.
+
+.. list-table:: Hard-path latency of the slowest block
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - start row to end row
+     - 72
+   * - end row to the fourth syndrome set
+     - 39
+   * - erasure queue
+     - 3
+   * - erasure unit
+     - 36
+   * - solver
+     - 42
+   * - evaluator
+     - 12
+   * - start values of the root search
+     - 8
+   * - total, against ``HARD_LATENCY`` = 216
+     - 212
+
+The top stops elaboration when ``CHIEN_REPLAY`` is below this total for its own
+limits. The reduced build of the gate-level checks needs 78 rows (24 rows of a
+codeword of 63 symbols, 6 to its syndromes, 3, 12 in an erasure unit of nine
+steps, 13 in a one-stage solver, 12 and 8) and replays 80.
 
 Delay buffer, soft queue and output
 -----------------------------------
@@ -193,8 +258,8 @@ reports a timeout.
 The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 21)
 clears the corrections above it in every word the queue stores or returns. A
 header mask shares those bits and is cut with them. The top passes
-``CORR_MAX`` when ``T_LIMIT`` is 16. Below that it passes ``T_LIMIT`` +
-``ETA_MAX``, the most that a rescue changes, or the corrections that a mask of
+``CORR_MAX`` when ``T_LIMIT`` is 16. Below that it passes 2·``T_LIMIT`` +
+``ETA_MAX``, the most that a rescue with erasures changes, or the corrections that a mask of
 ``HDR_BITS`` bits fills when they are more, so no word of such a build is cut.
 Only the layout of the unit alone cuts corrections and masks.
 
@@ -299,8 +364,7 @@ Erasure units
 
 Errors-and-erasures decoding (interface specification, section
 Errors-and-erasures decoding) adds units to the front end and the hard path.
-Those below are written and tested on their own benches, and none is
-instantiated yet.
+Those below are written and tested on their own benches.
 
 ``crs_rx_marks`` will sit in the front end beside the input register. It keeps
 the burst state on every accepted beat and turns the beat's start and end
@@ -308,19 +372,8 @@ marks into one mark bit per symbol, one cycle later, with a marker-error flag
 for each mark that the order rules ignore. Each lane compares its index with
 the start and the end index in parallel, so no lane waits on another.
 
-``crs_erasure`` will sit between the syndrome queue and ``crs_bm``. It takes a
-codeword's syndromes with ρ and up to four runs of erased offsets, and gives
-the erasure locator Γ(x) and the Forney syndromes T(x) = Γ(x)·S(x) mod x^2t. A
-pipelined exponentiator gives the first locator α^(n−1−j) of each run and a
-constant multiplication by α^−1 the next ones, and every step multiplies both
-Γ and T by (1 + X·x). The 33 steps are folded into three stages of 11, so the
-unit takes a codeword every 11 cycles at any ρ up to 32, with a fixed latency
-of 36 cycles, and a codeword whose erasures are not used leaves with Γ = 1 and
-T = S. ``crs_key_equation`` will follow the solver and multiply out the
-evaluator Ω(x) = Λ(x)·T(x) mod x^2t from the full T, because a solver loaded
-with T_ρ to T_2t−1 alone cannot give the low-order terms that the erasure
-values need. Its 408 products at t = 16 are folded over 11 cycles on 38
-multipliers, with a fixed latency of 12 cycles.
+``crs_erasure`` and ``crs_key_equation`` sit on the hard path between the
+erasure queue and the root search (section Hard decode).
 
 ``crs_rx_runs`` gives ``crs_erasure`` the runs that it takes with each
 codeword's syndromes, and will sit in ``crs_rx_front`` beside the syndrome
