@@ -32,10 +32,6 @@ module crs_ers_queue
       (SYN_LATENCY + CW_MIN_CYCLES * (ILV_LIMIT - 1) + SYN_DELAY - RunsLag) / CW_MIN_CYCLES;
   localparam int unsigned AddrW = $clog2(Waiting);
   localparam int unsigned Depth = 1 << AddrW;
-  // read by the bound checker
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned Latency = SYN_DELAY + 1;
-  /* verilator lint_on UNUSEDPARAM */
 
   if (SYN_DELAY < 2 || SYN_DELAY >= CW_MIN_CYCLES || ILV_LIMIT < 1 || ILV_LIMIT > ILV_MAX
       || SYN_LATENCY + SYN_DELAY <= RunsLag) begin : g_param_check
