@@ -185,6 +185,7 @@ module crs_rsfec_top
   logic       [           SymsW-1:0] front_rx_second_q;
   logic       [BEAT_SYMS*CONF_W-1:0] front_rx_conf_q;
   logic       [    SymsW*CONF_W-1:0] front_rx_bitconf_q;
+  logic       [       BEAT_SYMS-1:0] front_rx_ers_q;
 
   crs_rx_front #(
       .GF_M     (GF_M),
@@ -209,7 +210,8 @@ module crs_rsfec_top
       .front_rx_hard_q         (front_rx_hard_q),
       .front_rx_second_q       (front_rx_second_q),
       .front_rx_conf_q         (front_rx_conf_q),
-      .front_rx_bitconf_q      (front_rx_bitconf_q)
+      .front_rx_bitconf_q      (front_rx_bitconf_q),
+      .front_rx_ers_q          (front_rx_ers_q)
   );
 
   // syndromes of payload codewords
@@ -549,11 +551,12 @@ module crs_rsfec_top
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
       .front_chien_marks_q   (front_rx_marks_q),
-      .bm_chien_valid_q      (keq_chien_valid_q),
-      .bm_chien_lambda_q     (keq_chien_lambda_q),
-      .bm_chien_omega_q      (keq_chien_omega_q[T_MAX-1:0]),
-      .bm_chien_len_q        (keq_chien_len_q),
-      .bm_chien_ctx_q        (keq_chien_ctx_q.hard),
+      .keq_chien_valid_q     (keq_chien_valid_q),
+      .keq_chien_lambda_q    (keq_chien_lambda_q),
+      .keq_chien_len_q       (keq_chien_len_q),
+      .keq_chien_omega_q     (keq_chien_omega_q),
+      .keq_chien_gamma_q     (keq_chien_gamma_q),
+      .keq_chien_ctx_q       (keq_chien_ctx_q),
       .chien_queue_wr_valid_q(chien_queue_wr_valid_q),
       .chien_queue_wr_entry_q(chien_queue_wr_entry_q),
       .chien_queue_wr_desc_q (chien_queue_wr_desc_q)
@@ -655,6 +658,7 @@ module crs_rsfec_top
   // least-reliable symbols and chase engine
   logic                   lrs_chase_valid_q;
   crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q;
+  crs_lrs_t [ETA_MAX-1:0] lrs_chase_clean_q;
   logic     [ QIDX_W-1:0] lrs_chase_entry_q;
 
   crs_lrs_select #(
@@ -669,8 +673,10 @@ module crs_rsfec_top
       .front_lrs_hard_q(front_rx_hard_q),
       .front_lrs_second_q(front_rx_second_q),
       .front_lrs_conf_q(front_rx_conf_q),
+      .front_lrs_ers_q(front_rx_ers_q),
       .lrs_chase_valid_q(lrs_chase_valid_q),
       .lrs_chase_list_q(lrs_chase_list_q),
+      .lrs_chase_clean_q(lrs_chase_clean_q),
       .lrs_chase_entry_q(lrs_chase_entry_q)
   );
 
@@ -707,11 +713,13 @@ module crs_rsfec_top
   ) u_chase (
       .clk(clk),
       .rst_n(dp_rst_n),
-      .syn_chase_valid_q(syn_bm_valid_q),
-      .syn_chase_syn_q(syn_bm_syn_q),
-      .syn_chase_ctx_q(syn_bm_ctx_q),
+      .ers_chase_valid_q(ers_bm_valid_q),
+      .ers_chase_forney_q(ers_bm_forney_q),
+      .ers_chase_gamma_q(ers_bm_gamma_q),
+      .ers_chase_ctx_q(ers_bm_ctx_q),
       .lrs_chase_valid_q(lrs_chase_valid_q),
       .lrs_chase_list_q(lrs_chase_list_q),
+      .lrs_chase_clean_q(lrs_chase_clean_q),
       .lrs_chase_entry_q(lrs_chase_entry_q),
       .chien_chase_valid_q(chien_queue_wr_valid_q),
       .chien_chase_entry_q(chien_queue_wr_entry_q),
