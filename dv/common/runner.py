@@ -27,7 +27,7 @@ SMALL = dict(GF_M=8, BEAT_SYMS=16, N_MAX=255, ETA_MAX=4, GF_POLY=0x11D, FCR=1)
 # the reduced build of the gate-level checks and the size-limit tests, as syn/config.mk gives it
 REDUCED = dict(SMALL, BEAT_SYMS=4, N_MAX=63, ETA_MAX=1, RESET_N=63, RESET_K=55, RESET_TAG=0,
                CHASE_LANES=1, HDR_CONTEXTS=1, HDR_ROWS=24, HDR_BITS=64, T_LIMIT=4, ILV_LIMIT=1,
-               CHIEN_REPLAY=64, CHIEN_TAGS=8, CHIEN_PICKS=1, CHASE_QUEUE_DEPTH=16, CHASE_CONTEXTS=4)
+               CHIEN_REPLAY=80, CHIEN_TAGS=8, CHIEN_PICKS=1, CHASE_QUEUE_DEPTH=16, CHASE_CONTEXTS=4)
 
 # the generated C++ builds faster at -O1 than at Verilator's default -Os and runs no slower
 OPT_FAST = "-O1"

@@ -180,12 +180,17 @@ module crs_rsfec_top
   );
 
   // receive front end
-  crs_marks_t                        front_rx_marks_q;
-  logic       [           SymsW-1:0] front_rx_hard_q;
-  logic       [           SymsW-1:0] front_rx_second_q;
-  logic       [BEAT_SYMS*CONF_W-1:0] front_rx_conf_q;
-  logic       [    SymsW*CONF_W-1:0] front_rx_bitconf_q;
-  logic       [       BEAT_SYMS-1:0] front_rx_ers_q;
+  crs_marks_t                            front_rx_marks_q;
+  logic           [           SymsW-1:0] front_rx_hard_q;
+  logic           [           SymsW-1:0] front_rx_second_q;
+  logic           [BEAT_SYMS*CONF_W-1:0] front_rx_conf_q;
+  logic           [    SymsW*CONF_W-1:0] front_rx_bitconf_q;
+  logic           [       BEAT_SYMS-1:0] front_rx_ers_q;
+
+  // erasure runs of each payload block
+  logic                                  front_ers_valid_q;
+  logic           [           ILV_W-1:0] front_ers_ilv_q;
+  crs_ers_count_t [         ILV_MAX-1:0] front_ers_cw_q;
 
   crs_rx_front #(
       .GF_M     (GF_M),
@@ -211,7 +216,10 @@ module crs_rsfec_top
       .front_rx_second_q       (front_rx_second_q),
       .front_rx_conf_q         (front_rx_conf_q),
       .front_rx_bitconf_q      (front_rx_bitconf_q),
-      .front_rx_ers_q          (front_rx_ers_q)
+      .front_rx_ers_q          (front_rx_ers_q),
+      .front_ers_valid_q       (front_ers_valid_q),
+      .front_ers_ilv_q         (front_ers_ilv_q),
+      .front_ers_cw_q          (front_ers_cw_q)
   );
 
   // syndromes of payload codewords
@@ -266,55 +274,6 @@ module crs_rsfec_top
     syn_bm_ctx_q       = syn_out_ctx_q;
     syn_bm_ctx_q.slot  = syn_out_slot_q;
     syn_bm_ctx_q.entry = syn_out_ctx_q.entry + QIDX_W'(syn_out_slot_q);
-  end
-
-  // erasure runs of each payload block
-  logic                         front_ers_valid_q;
-  logic           [  ILV_W-1:0] front_ers_ilv_q;
-  crs_ers_count_t [ILV_MAX-1:0] front_ers_cw_q;
-
-  if (BEAT_SYMS % 16 == 0) begin : g_runs
-    crs_rx_runs #(
-        .BEAT_SYMS(BEAT_SYMS)
-    ) u_rx_runs (
-        .clk        (clk),
-        .rst_n      (dp_rst_n),
-        .in_marks   (front_rx_marks_q),
-        .in_ers     ('0),
-        .out_valid_q(front_ers_valid_q),
-        .out_ilv_q  (front_ers_ilv_q),
-        .out_cw_q   (front_ers_cw_q)
-    );
-  end else begin : g_no_runs
-    // Without marks every codeword of a block has empty runs, so the end marks are delayed as
-    // crs_rx_runs would give them.
-    localparam int unsigned RunsLag = 7;
-
-    logic [RunsLag-1:0]             runs_valid_q;
-    logic [RunsLag-1:0][ ILV_W-1:0] runs_ilv_q;
-    logic [RunsLag-1:0][QIDX_W-1:0] runs_entry_q;
-
-    always_ff @(posedge clk or negedge dp_rst_n) begin
-      if (!dp_rst_n) begin
-        runs_valid_q <= '0;
-      end else begin
-        runs_valid_q <= {runs_valid_q[RunsLag-2:0], syn_eop && !syn_abort};
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      runs_ilv_q   <= {runs_ilv_q[RunsLag-2:0], front_rx_marks_q.eop_prof.ilv};
-      runs_entry_q <= {runs_entry_q[RunsLag-2:0], front_rx_marks_q.eop_entry};
-    end
-
-    always_comb begin
-      front_ers_valid_q = runs_valid_q[RunsLag-1];
-      front_ers_ilv_q   = runs_ilv_q[RunsLag-1];
-      front_ers_cw_q    = '0;
-      for (int unsigned slot = 0; slot < ILV_MAX; slot++) begin
-        front_ers_cw_q[slot].entry = runs_entry_q[RunsLag-1] + QIDX_W'(slot);
-      end
-    end
   end
 
   // syndromes paired with their runs
