@@ -33,6 +33,8 @@ SECONDS = {
     "test_erasure_unit.py::test_erasure_unit[large]": 30,
     "test_erasure_unit.py::test_erasure_unit[small]": 30,
     "test_erasure_unit.py::test_erasure_unit[reduced]": 25,
+    "test_ers_queue.py::test_ers_queue[large]": 10,
+    "test_ers_queue.py::test_ers_queue[reduced]": 8,
     "test_rx_marks.py::test_rx_marks[large]": 15,
     "test_rx_marks.py::test_rx_marks[small]": 14,
     "test_rx_marks.py::test_rx_marks[reduced]": 14,
