@@ -141,7 +141,7 @@ def test_counters_count_codewords():
     reg.release(beat(14, eop=1, corr_cnt=2, slot1_corr_cnt=9))
     counters = {name: reg.counter(name) for name in regmap.COUNTER_NAMES.values()}
     assert counters == dict(cw=4 + 2 + 1, corr=3 + 4 + 6 + 2, rescue=1, timeout=2, fail=3,
-                            framing=4 + 2 + 2, overrun=0)
+                            framing=4 + 2 + 2, overrun=0, ers=0, ers_drop=0)
     assert reg.read(regmap.IRQ_STATUS)[0] == regmap.IRQ_UNCORR | regmap.IRQ_TIMEOUT | regmap.IRQ_FRAMING
 
     # an uncorrectable codeword past slot 0 alone raises the interrupt too

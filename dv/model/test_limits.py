@@ -29,7 +29,7 @@ def test_shipped_limits():
     for build in (Build.large(), Build.small(), Build.from_parameters({})):
         assert (build.t_limit, build.ilv_limit, build.par_max) == (16, 4, 32)
         assert (build.hdr_contexts, build.hdr_rows, build.hdr_bits) == (16, 24, 384)
-        assert RegModel(build).read(regmap.BUILD)[0] >> 16 == 32
+        assert RegModel(build).read(regmap.BUILD)[0] >> 16 & 0x3F == 32
     assert Build.from_parameters({}).reset_profile == Build.large().reset_profile
 
 
@@ -37,7 +37,7 @@ def test_build_parameters():
     build = Build.from_parameters(LOW)
     assert (build.m, build.w, build.eta_max, build.t_limit, build.ilv_limit) == (8, 16, 1, 8, 2)
     assert build.reset_profile == Profile(255, 239, 8)
-    assert RegModel(build).read(regmap.BUILD) == (255 | 1 << 12 | 16 << 16, False)
+    assert RegModel(build).read(regmap.BUILD) == (255 | 1 << 12 | 16 << 16 | 4 << 24, False)
 
     # the reset profile must fit T_LIMIT, as elaboration requires
     with pytest.raises(ValueError):
@@ -55,7 +55,7 @@ def test_limits_register():
         assert reg.read(regmap.LIMITS) == (word, False)
         assert reg.write(regmap.LIMITS, 0) is False
         assert reg.read(regmap.LIMITS) == (word, False)
-        assert reg.read(regmap.BUILD)[0] >> 16 == 2 * build.t_limit
+        assert reg.read(regmap.BUILD)[0] >> 16 & 0x3F == 2 * build.t_limit
 
 
 @pytest.mark.parametrize("state", ["free", "valid", "in use"])

@@ -773,12 +773,12 @@ def test_reg_map(name):
     reg = RegModel(build)
     reset = build.reset_profile
     assert reg.read(regmap.ID) == (0xC5EC << 16 | build.m << 8 | build.w, False)
-    assert reg.read(regmap.BUILD) == (build.n_max | build.eta_max << 12 | 32 << 16, False)
+    assert reg.read(regmap.BUILD) == (build.n_max | build.eta_max << 12 | 32 << 16 | 4 << 24, False)
     assert reg.read(regmap.PROF_NK) == (reset.n | reset.k << 16, False)
     assert reg.read(regmap.PROF_CTL) == (reset.t, False)
     assert reg.read(regmap.STATUS) == (0, False)
     assert reg.read(regmap.LIMITS) == (4 | 16 << 8 | 24 << 16 | 384 << 23, False)
-    for address in (0x00C, 0x011, 0x028, 0x050, 0x1FFC, 0x2FFC, 0x3000):
+    for address in (0x00C, 0x011, 0x028, 0x058, 0x1FFC, 0x2FFC, 0x3000):
         assert reg.read(address) == (0, True)
         assert reg.write(address, 0xFFFFFFFF) is True
     assert reg.write(regmap.ID, 0) is False and reg.read(regmap.ID)[0] >> 16 == 0xC5EC

@@ -15,10 +15,13 @@ CNT_FAIL = 0x040
 CNT_FRAMING = 0x044
 CNT_OVERRUN = 0x048
 CNT_CLEAR = 0x04C
+CNT_ERS = 0x050
+CNT_ERS_DROP = 0x054
 HBANK0 = 0x1000
 HBANK1 = 0x2000
 
 COUNTERS = [CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN]
+ERS_COUNTERS = [CNT_ERS, CNT_ERS_DROP]
 COMMIT_RX = 1
 COMMIT_TX = 2
 
@@ -29,7 +32,7 @@ ACCESS_CYCLES = 2
 
 
 def nk_word(profile):
-    return (profile.n & 0x3FF) | (profile.k & 0x3FF) << 16
+    return (profile.n & 0x3FF) | (profile.k & 0x3FF) << 16 | (profile.ers_max & 0x3F) << 26
 
 
 def ctl_word(profile):

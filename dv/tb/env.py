@@ -11,7 +11,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamMonitor, AxiStreamSink, AxiStreamSource
 
-from .fields import pack_rx_data, rx_in_user, unpack_symbols
+from .fields import entry_marks, pack_rx_data, rx_in_user, unpack_symbols
 
 PERIOD_PS = 2084
 
@@ -219,7 +219,8 @@ class Bench:
                         self.rx_idle.set()
                 else:
                     rx_data.value = pack_rx_data(entry["hard"], entry.get("levels"), self.m)
-                    rx_user.value = rx_in_user(entry.get("sop", 0), entry.get("sop_idx", 0), entry.get("kind", 0))
+                    rx_user.value = rx_in_user(entry.get("sop", 0), entry.get("sop_idx", 0), entry.get("kind", 0),
+                                               entry_marks(entry))
                     if not valid_driven:
                         rx_valid.value = 1
                         valid_driven = 1

@@ -40,6 +40,15 @@ for _slot in range(1, 4):
         RX_OUT_FIELDS.append((slot_name(_slot, _name), _low, _width))
         _low += _width
 
+# erasure flags of codewords 0 to 3, then the marker error
+ERS_FIELDS = [("ers_used", 1), ("ers_drop", 1)]
+ERS_BASE = SLOT_BASE + SLOT_W * 3
+for _slot in range(4):
+    for _bit, (_name, _width) in enumerate(ERS_FIELDS):
+        RX_OUT_FIELDS.append((slot_name(_slot, _name), ERS_BASE + 2 * _slot + _bit, _width))
+RX_OUT_FIELDS.append(("mark_err", ERS_BASE + 8, 1))
+RX_OUT_USER_W = ERS_BASE + 9
+
 TX_OUT_FIELDS = [
     ("sop", 0, 1),
     ("sop_idx", 1, 6),
@@ -69,12 +78,30 @@ def slot_status(user, slot):
     return {name: user[slot_name(slot, name)] for name, _ in SLOT_FIELDS}
 
 
+def slot_ers(user, slot):
+    """Erasure flags of codeword `slot` of the block that ends in a beat."""
+    return {name: user[slot_name(slot, name)] for name, _ in ERS_FIELDS}
+
+
 def tx_out_user(value):
     return unpack_fields(value, TX_OUT_FIELDS)
 
 
-def rx_in_user(sop, sop_idx, kind):
-    return (sop & 1) | (sop_idx & 0x3F) << 1 | (kind & 1) << 7
+MARK_FIELDS = (("burst_start", 8, 1), ("burst_start_idx", 9, 6), ("burst_end", 15, 1),
+               ("burst_end_idx", 16, 6))
+RX_IN_USER_W = 22
+
+
+def rx_in_user(sop, sop_idx, kind, marks=None):
+    word = (sop & 1) | (sop_idx & 0x3F) << 1 | (kind & 1) << 7
+    if marks:
+        word |= pack_fields(marks, MARK_FIELDS)
+    return word
+
+
+def entry_marks(entry):
+    """Burst mark fields of a scheduled beat, empty when it has none."""
+    return {name: entry[name] for name, _, _ in MARK_FIELDS if entry.get(name)}
 
 
 def pack_symbols(symbols, m):

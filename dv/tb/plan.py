@@ -59,7 +59,7 @@ class Plan:
         if errors or positions:
             sent, levels = self.coder.corrupt(sent, errors, positions)
         record = dict(index=index, profile=profile, sop_idx=self.stream.position, word=clean,
-                      sent=sent, errors=errors, kind=kind)
+                      sent=sent, errors=errors, kind=kind, symbol=self.stream.symbol)
         self.codewords.append(record)
         self.stream.codeword(sent, levels, kind, gaps)
         return record
@@ -107,7 +107,7 @@ class Plan:
             counts = [sum(1 for a, b in zip(word, received) if a != b)
                       for word, received in zip(clean, sent)]
         record = dict(index=index, profile=profile, sop_idx=self.stream.position,
-                      word=clean[0], words=[list(word) for word in clean], sent=line,
+                      symbol=self.stream.symbol, word=clean[0], words=[list(word) for word in clean], sent=line,
                       codewords=sent, errors=counts, kind=0, depth=depth)
         self.codewords.append(record)
         self.stream.codeword(line, line_levels, 0, gaps)

@@ -5,7 +5,7 @@ from crs_model.rx import RxModel
 from crs_model.tx import TxModel
 
 from . import apb as regs
-from .fields import SLOT_FIELDS, flat_levels, rx_out_user, slot_name, tx_out_user, unpack_symbols
+from .fields import SLOT_FIELDS, entry_marks, flat_levels, rx_out_user, slot_name, tx_out_user, unpack_symbols
 
 READ_LATE = set(COUNTERS) | {IRQ_STATUS}
 MAX_REPORTS = 25
@@ -56,7 +56,8 @@ class Scoreboard:
         for edge, _, kind, item in events:
             if kind == "rx":
                 rx.beat(edge, item["hard"], flat_levels(item.get("levels"), item["hard"], build.m),
-                        bool(item.get("sop")), item.get("sop_idx", 0), item.get("kind", 0))
+                        bool(item.get("sop")), item.get("sop_idx", 0), item.get("kind", 0),
+                        entry_marks(item))
             elif kind == "tx":
                 tx.beat(edge, item)
             elif kind == "rst_n":

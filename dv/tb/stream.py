@@ -1,5 +1,6 @@
 class RxStream:
-    """Beats are dicts of hard symbols, per-bit levels and the start strobe; None is an idle cycle."""
+    """Beats are dicts of hard symbols, per-bit levels, the start strobe and burst marks; None is
+    an idle cycle. Symbols are numbered from 0 over every beat of the stream."""
 
     def __init__(self, w, m, rng):
         self.w = w
@@ -8,10 +9,13 @@ class RxStream:
         self.entries = []
         self.beat = None
         self.pos = 0
+        self.closed = []
+        self.pending = {}
 
     def _open(self):
         if self.beat is None:
             self.beat = dict(hard=[0] * self.w, levels=[None] * self.w, sop=0, sop_idx=0, kind=0)
+            self.beat.update(self.pending.pop(len(self.closed), {}))
             self.pos = 0
         return self.beat
 
@@ -22,6 +26,7 @@ class RxStream:
         else:
             self.beat["levels"] = [lv if lv is not None else _confident(s, self.m)
                                    for s, lv in zip(self.beat["hard"], levels)]
+        self.closed.append(len(self.entries))
         self.entries.append(self.beat)
         self.beat = None
         self.pos = 0
@@ -30,6 +35,32 @@ class RxStream:
     def position(self):
         """Symbol index in the beat being filled."""
         return self.pos if self.beat is not None else 0
+
+    @property
+    def symbol(self):
+        """Stream number of the next symbol."""
+        return len(self.closed) * self.w + self.position
+
+    # burst marks
+    def beat_marks(self, number, **fields):
+        """Raw mark fields of beat `number`, which need not be open yet."""
+        if number < len(self.closed):
+            self.entries[self.closed[number]].update(fields)
+        elif number == len(self.closed) and self.beat is not None:
+            self.beat.update(fields)
+        else:
+            self.pending.setdefault(number, {}).update(fields)
+
+    def start_mark(self, symbol):
+        self.beat_marks(symbol // self.w, burst_start=1, burst_start_idx=symbol % self.w)
+
+    def end_mark(self, symbol):
+        self.beat_marks(symbol // self.w, burst_end=1, burst_end_idx=symbol % self.w)
+
+    def burst(self, first, last):
+        """A burst over stream symbols first to last, both included."""
+        self.start_mark(first)
+        self.end_mark(last)
 
     def strobe(self, kind=0, sop_idx=None):
         """Mark a start strobe at the current symbol, or a raw index for rejected strobes."""

@@ -80,10 +80,10 @@ class Coder:
         return [4 + confidence if (symbol >> i) & 1 else 3 - confidence for i in range(m)]
 
 
-async def settle_and_read(bench, registers, settle=1100):
-    """Drain, then read every counter, the interrupt status and STATUS."""
+async def settle_and_read(bench, registers, settle=1100, extra=()):
+    """Drain, then read every counter, the interrupt status, STATUS and `extra`."""
     await bench.settle(settle)
-    for address in COUNTERS + [IRQ_STATUS, STATUS]:
+    for address in COUNTERS + [IRQ_STATUS, STATUS] + list(extra):
         await registers.read(address)
     await ClockCycles(bench.dut.clk, 2)
 

@@ -280,8 +280,8 @@ async def registers(dut):
     ident = await registers.read(regs.ID)
     assert ident.data == (0xC5EC << 16 | build.m << 8 | w), f"ID 0x{ident.data:x}"
     info = await registers.read(regs.BUILD)
-    assert info.data == (build.n_max | build.eta_max << 12 | 32 << 16), f"BUILD 0x{info.data:x}"
-    for address in (0x00C, 0x028, 0x050, 0x0FC, 0x100, 0xFFC, 0x1030, 0x1880, 0x1FFC, 0x2030, 0x2FFC, 0x3000, 0x3FFC):
+    assert info.data == (build.n_max | build.eta_max << 12 | 32 << 16 | 4 << 24), f"BUILD 0x{info.data:x}"
+    for address in (0x00C, 0x028, 0x058, 0x0FC, 0x100, 0xFFC, 0x1030, 0x1880, 0x1FFC, 0x2030, 0x2FFC, 0x3000, 0x3FFC):
         read = await registers.read(address)
         assert read.slverr and read.data == 0, f"read 0x{address:x}: pslverr {read.slverr} data 0x{read.data:x}"
         write = await registers.write(address, 0xFFFFFFFF)

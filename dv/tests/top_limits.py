@@ -108,7 +108,7 @@ async def build_register(dut):
     bench, registers, _ = await setup(dut, seed_for(1701), 2000, galois_checks=False)
     build = bench.build
     model = RegModel(build)
-    expected = build.n_max | build.eta_max << 12 | 2 * build.t_limit << 16
+    expected = build.n_max | build.eta_max << 12 | 2 * build.t_limit << 16 | 4 << 24
     limits = build.ilv_limit | build.hdr_contexts << 8 | build.hdr_rows << 16 | build.hdr_bits << 23
     assert model.read(regs.BUILD) == (expected, False), "model disagrees on BUILD"
     assert model.read(regs.LIMITS) == (limits, False), "model disagrees on LIMITS"

@@ -3,25 +3,15 @@ from dataclasses import dataclass, field
 from .channel import symbols_to_bits
 from .chase import chase_erasures
 from .profile import deinterleave
+from .tuser import (RX_IN_MARK_FIELDS, RX_IN_TUSER_W, RX_OUT_ERS_FIELDS, RX_OUT_TUSER_W,  # noqa: F401
+                    RX_TUSER_W)
 
 ERS_RUNS = 4
 
-# s_axis_rx_tuser, above the start strobe fields
-RX_IN_MARK_FIELDS = (
-    ("burst_start", 8, 1),
-    ("burst_start_idx", 9, 6),
-    ("burst_end", 15, 1),
-    ("burst_end_idx", 16, 6),
-)
-RX_IN_TUSER_ERS_W = 22
-
-# m_axis_rx_tuser, above the status of codeword 3
-ERS_SLOT_BASE = 101
-RX_OUT_ERS_FIELDS = tuple(
-    (name if slot == 0 else f"slot{slot}_{name}", ERS_SLOT_BASE + 2 * slot + bit, 1)
-    for slot in range(4) for bit, name in enumerate(("ers_used", "ers_drop"))
-) + (("mark_err", 109, 1),)
-RX_OUT_TUSER_ERS_W = 110
+# tuser fields
+RX_IN_TUSER_ERS_W = RX_IN_TUSER_W
+ERS_SLOT_BASE = RX_TUSER_W
+RX_OUT_TUSER_ERS_W = RX_OUT_TUSER_W
 
 # registers
 PROF_NK_ERS_MAX_LSB = 26

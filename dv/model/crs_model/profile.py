@@ -15,6 +15,7 @@ class Profile:
     hbank: int = 0
     tag: int = 0
     ilv: int = 0
+    ers_max: int = 0
 
     @property
     def depth(self):
@@ -35,11 +36,12 @@ class Profile:
                 and self.ilv <= ILV_MAX
                 and self.depth <= build.ilv_limit
                 and self.span <= BLOCK_BEATS_MAX * build.w
-                and self.hbank == HBANK_NONE)
+                and self.hbank == HBANK_NONE
+                and 0 <= self.ers_max <= 2 * self.t)
 
     # register images
     def nk_word(self):
-        return (self.n & 0x3FF) | (self.k & 0x3FF) << 16
+        return (self.n & 0x3FF) | (self.k & 0x3FF) << 16 | (self.ers_max & 0x3F) << 26
 
     def ctl_word(self):
         return ((self.t & 0x1F) | (self.eta & 0x7) << 8 | (self.soft_en & 1) << 12
@@ -49,7 +51,7 @@ class Profile:
     def from_words(cls, nk, ctl):
         return cls(n=nk & 0x3FF, k=(nk >> 16) & 0x3FF, t=ctl & 0x1F, eta=(ctl >> 8) & 0x7,
                    soft_en=(ctl >> 12) & 1, hbank=(ctl >> 16) & 0x3, tag=(ctl >> 24) & 0xFF,
-                   ilv=(ctl >> 20) & 0x3)
+                   ilv=(ctl >> 20) & 0x3, ers_max=(nk >> 26) & 0x3F)
 
 
 # line order of a block: line symbol q is symbol q // I of codeword q % I

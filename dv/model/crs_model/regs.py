@@ -1,5 +1,6 @@
 from dataclasses import replace
 
+from .erasure import BUILD_ERS_RUNS_LSB, ERS_RUNS
 from .profile import HBANK_NONE, Profile
 from .rx_header import BANKS, CTRL, WINDOW, BankRegisters, offset_in_map
 from .tuser import SLOTS, slot_field
@@ -21,20 +22,25 @@ CNT_FAIL = 0x040
 CNT_FRAMING = 0x044
 CNT_OVERRUN = 0x048
 CNT_CLEAR = 0x04C
+CNT_ERS = 0x050
+CNT_ERS_DROP = 0x054
 
-COUNTERS = (CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN)
-COUNTER_NAMES = dict(zip(COUNTERS, ("cw", "corr", "rescue", "timeout", "fail", "framing", "overrun")))
+COUNTERS = (CNT_CW, CNT_CORR, CNT_RESCUE, CNT_TIMEOUT, CNT_FAIL, CNT_FRAMING, CNT_OVERRUN, CNT_ERS,
+            CNT_ERS_DROP)
+COUNTER_NAMES = dict(zip(COUNTERS, ("cw", "corr", "rescue", "timeout", "fail", "framing", "overrun",
+                                    "ers", "ers_drop")))
 REGISTERS = (ID, BUILD, LIMITS, PROF_NK, PROF_CTL, COMMIT, STATUS, IRQ_STATUS, IRQ_ENABLE) + COUNTERS + (CNT_CLEAR,)
 
-PROF_NK_MASK = 0x03FF_03FF
+PROF_NK_MASK = 0xFFFF_03FF
 PROF_CTL_MASK = 0xFF33_171F
-IRQ_MASK = 0xF
+IRQ_MASK = 0x1F
 COUNT_MAX = (1 << 32) - 1
 
 IRQ_UNCORR = 1 << 0
 IRQ_TIMEOUT = 1 << 1
 IRQ_FRAMING = 1 << 2
 IRQ_OVERRUN = 1 << 3
+IRQ_MARKER = 1 << 4
 
 HBANK_BASE = (0x1000, 0x2000)
 STATUS_BANK_VALID = 18
@@ -167,7 +173,8 @@ class RegModel:
         if addr == ID:
             return 0xC5EC << 16 | (build.m & 0xFF) << 8 | (build.w & 0xFF), False
         if addr == BUILD:
-            return (build.n_max & 0x3FF) | (build.eta_max & 0x7) << 12 | (build.par_max & 0x3F) << 16, False
+            return ((build.n_max & 0x3FF) | (build.eta_max & 0x7) << 12 | (build.par_max & 0x3F) << 16
+                    | (ERS_RUNS & 0x7) << BUILD_ERS_RUNS_LSB), False
         if addr == LIMITS:
             return limits_word(build), False
         if addr == PROF_NK:
@@ -212,9 +219,10 @@ class RegModel:
         elif addr == IRQ_STATUS:
             self.irq_status &= ~(data & mask)
         elif addr == CNT_CLEAR:
+            # bit i clears the counter at CNT_CW + 4i
             clear = data & mask
-            for index, counter in enumerate(COUNTERS):
-                if clear >> index & 1:
+            for counter in COUNTERS:
+                if clear >> ((counter - CNT_CW) // 4) & 1:
                     self.counters[counter] = 0
         elif addr == COMMIT:
             return self._commit(data & mask & 0x3)
@@ -351,6 +359,8 @@ class RegModel:
             # assumption: a rejected strobe that aborts a codeword is two framing errors
             CNT_FRAMING: aborted + tuser.get("rej", 0),
             CNT_OVERRUN: tuser.get("overrun", 0),
+            CNT_ERS: flagged("ers_used"),
+            CNT_ERS_DROP: flagged("ers_drop"),
         }
         for address, step in steps.items():
             if step:
@@ -365,3 +375,5 @@ class RegModel:
             self.irq_status |= IRQ_FRAMING
         if tuser.get("overrun", 0):
             self.irq_status |= IRQ_OVERRUN
+        if tuser.get("mark_err", 0):
+            self.irq_status |= IRQ_MARKER

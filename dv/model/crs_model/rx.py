@@ -3,10 +3,11 @@ from dataclasses import dataclass
 
 from .build import CW_GAP_MAX, LATENCY
 from .chase import chase_decode
+from .erasure import BurstTracker, decode_codeword, erasure_plan, header_levels
 from .profile import deinterleave, interleave, line_levels
 from .rs import RsCode
 from .rx_header import HeaderSide
-from .tuser import SLOT_STATUS, rx_tuser_zero, slot_field
+from .tuser import ERS_STATUS, SLOT_STATUS, rx_tuser_zero, slot_field
 
 KIND_PAYLOAD = 0
 KIND_HEADER = 1
@@ -18,6 +19,7 @@ class RxOut:
     nodata: int
     data: list
     tuser: dict
+    marks: list = None
 
 
 class _Codeword:
@@ -30,11 +32,13 @@ class _Codeword:
         self.eop_idx = None
         self.received = []
         self.levels = []
+        self.marks = []
         self.segments = []
         self.gaps = 0
         self.state = "open"
         self.abort = None
-        self.status = dict(corr_cnt=0, uncorr=0, rescued=0, timeout=0, lowconf=0, overrun=0)
+        self.status = dict(corr_cnt=0, uncorr=0, rescued=0, timeout=0, lowconf=0, overrun=0,
+                           ers_used=0, ers_drop=0)
         self.released = None
         self.positions = []
         self.soft_due = False
@@ -53,13 +57,14 @@ class _Codeword:
                       slot=slot, depth=self.depth)
         if self.depth == 1:
             return dict(common, received=list(self.received), levels=list(self.levels),
+                        marks=list(self.marks), plan=self.members[0]["plan"] if self.members else None,
                         released=list(self.released if self.released is not None else self.received),
                         positions=list(self.positions), soft_due=self.soft_due, chase=self.chase,
                         **self.status)
         if self.members is not None:
             member = self.members[slot]
             return dict(common, received=list(member["received"]), levels=list(member["levels"]),
-                        released=list(member["released"]), positions=list(member["positions"]),
+                        marks=list(member["marks"]), plan=member["plan"], released=list(member["released"]), positions=list(member["positions"]),
                         soft_due=member["soft_due"], chase=member["chase"], **member["status"])
 
         # open, aborted or discarded: the codeword's share of the symbols so far
@@ -67,6 +72,7 @@ class _Codeword:
         received = self.received[slot::self.depth]
         levels = [] if not received else line_levels(self.levels, self.depth, m)[slot]
         return dict(common, received=list(received), levels=levels, released=list(received),
+                    marks=list(self.marks[slot::self.depth]),
                     positions=[], soft_due=False, chase=None,
                     **dict(self.status, overrun=0))
 
@@ -98,6 +104,7 @@ class RxModel:
         self._ended = None
         self._trail = [(None, current_profile, None)]
         self.headers = HeaderSide(build)
+        self.bursts = BurstTracker(build.w)
 
     # profile state
     @property
@@ -133,14 +140,15 @@ class RxModel:
         self.headers.set_bank(index, descriptor, rows, valid, self._time if edge is None else edge)
 
     # input
-    def beat(self, edge, hard, levels, sop=False, sop_idx=0, kind=0):
+    def beat(self, edge, hard, levels, sop=False, sop_idx=0, kind=0, marks=None):
+        """One accepted beat. `marks` holds the burst mark fields of s_axis_rx_tuser."""
         # a beat is only accepted once rst_n is released
         if self._held:
             self.release(edge)
-        self._beat(edge, hard, levels, sop, sop_idx, kind)
+        self._beat(edge, hard, levels, sop, sop_idx, kind, marks or {})
         self._mark(edge)
 
-    def _beat(self, edge, hard, levels, sop, sop_idx, kind):
+    def _beat(self, edge, hard, levels, sop, sop_idx, kind, marks):
         w, m = self.build.w, self.build.m
         if self._time is not None and edge <= self._time:
             raise ValueError(f"beat at edge {edge} is not after edge {self._time}")
@@ -154,6 +162,11 @@ class RxModel:
         out = RxOut(edge + LATENCY, 0, [int(s) for s in hard], rx_tuser_zero())
         self._beats.append(out)
         levels = [int(v) for v in levels]
+
+        # the burst state follows every accepted beat, inside codewords or not
+        bits, error = self.bursts.beat(**marks)
+        out.tuser["mark_err"] = int(error)
+        out.marks = bits
 
         if not sop:
             if self._open:
@@ -205,6 +218,7 @@ class RxModel:
         self._pending = None
         self._ended = None
         self._held = True
+        self.bursts.reset()
         self.headers.reset(edge)
         self._time = edge if self._time is None else max(self._time, edge)
         self._mark(edge)
@@ -346,8 +360,14 @@ class RxModel:
         take = min(stop - start, cw.length - len(cw.received))
         if take <= 0:
             return
-        cw.received.extend(out.data[start:start + take])
-        cw.levels.extend(levels[start * m:(start + take) * m])
+        hard = out.data[start:start + take]
+        marks = out.marks[start:start + take]
+        levels = levels[start * m:(start + take) * m]
+        if cw.kind == KIND_HEADER:
+            levels = header_levels(hard, levels, marks, m, cw.profile.ers_max)
+        cw.received.extend(hard)
+        cw.levels.extend(levels)
+        cw.marks.extend(marks)
         cw.segments.append((out, start, take))
         if len(cw.received) == cw.length and cw.kind == KIND_HEADER:
             self.headers.close(cw, out, start + take - 1, edge)
@@ -365,11 +385,13 @@ class RxModel:
         code = self._code(profile)
         m = self.build.m
         if depth == 1:
-            words, levels = [cw.received], [cw.levels]
+            words, levels, marks = [cw.received], [cw.levels], [cw.marks]
         else:
             words = deinterleave(cw.received, depth)
             levels = line_levels(cw.levels, depth, m)
-        cw.members = [self._decode(code, profile, word, level) for word, level in zip(words, levels)]
+            marks = deinterleave(cw.marks, depth)
+        cw.members = [self._decode(code, profile, word, level, mark)
+                      for word, level, mark in zip(words, levels, marks)]
         cw.state = "decoded"
         cw.end_edge = edge
         cw.eop_idx = eop_idx
@@ -400,15 +422,24 @@ class RxModel:
         for slot, member in enumerate(cw.members[1:], start=1):
             for name, _ in SLOT_STATUS:
                 tuser[slot_field(slot, name)] = member["status"][name]
+            for name in ERS_STATUS:
+                tuser[slot_field(slot, name)] = member["status"][name]
         self._open = None
 
-    def _decode(self, code, profile, received, levels):
+    def _decode(self, code, profile, received, levels, marks):
         """Hard and Chase decode of one codeword, in its own symbol order."""
+        plan = erasure_plan(marks, profile.ers_max)
+        if plan.used:
+            member = decode_codeword(code, profile, received, levels, marks, profile.ers_max)
+            member["marks"] = list(marks)
+            return member
+
+        # without erasures in use the decode is the errors-only one
         result = code.decode(received)
         status = dict(corr_cnt=result.changed, uncorr=int(not result.ok), rescued=0, timeout=0,
-                      lowconf=0)
+                      lowconf=0, ers_used=0, ers_drop=int(plan.dropped))
         member = dict(received=list(received), levels=list(levels), status=status,
-                      positions=result.positions, chase=None,
+                      positions=result.positions, chase=None, marks=list(marks), plan=plan,
                       released=result.word if result.ok else list(received))
 
         # soft_due does not look at eta, the Chase engine only runs when eta is above zero

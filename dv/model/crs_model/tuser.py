@@ -47,12 +47,28 @@ def _slot_fields():
 RX_TUSER_FIELDS += _slot_fields()
 RX_TUSER_W = SLOT_BASE + SLOT_W * (SLOTS - 1)
 
+# erasure flags of codewords 0 to 3 and the marker error, above the slots
+ERS_STATUS = ("ers_used", "ers_drop")
+ERS_SLOT_BASE = RX_TUSER_W
+RX_OUT_ERS_FIELDS = tuple(
+    (slot_field(slot, name), ERS_SLOT_BASE + 2 * slot + bit, 1)
+    for slot in range(SLOTS) for bit, name in enumerate(ERS_STATUS)
+) + (("mark_err", ERS_SLOT_BASE + 2 * SLOTS, 1),)
+RX_TUSER_FIELDS += RX_OUT_ERS_FIELDS
+RX_OUT_TUSER_W = ERS_SLOT_BASE + 2 * SLOTS + 1
+
+RX_IN_MARK_FIELDS = (
+    ("burst_start", 8, 1),
+    ("burst_start_idx", 9, 6),
+    ("burst_end", 15, 1),
+    ("burst_end_idx", 16, 6),
+)
 RX_IN_TUSER_FIELDS = (
     ("sop", 0, 1),
     ("sop_idx", 1, 6),
     ("kind", 7, 1),
-)
-RX_IN_TUSER_W = 8
+) + RX_IN_MARK_FIELDS
+RX_IN_TUSER_W = 22
 
 TX_TUSER_FIELDS = (
     ("sop", 0, 1),
@@ -93,8 +109,8 @@ def unpack_rx_tuser(word):
     return _unpack(RX_TUSER_FIELDS, word)
 
 
-def pack_rx_in_tuser(sop=0, sop_idx=0, kind=0):
-    return _pack(RX_IN_TUSER_FIELDS, dict(sop=sop, sop_idx=sop_idx, kind=kind))
+def pack_rx_in_tuser(sop=0, sop_idx=0, kind=0, **marks):
+    return _pack(RX_IN_TUSER_FIELDS, dict(marks, sop=sop, sop_idx=sop_idx, kind=kind))
 
 
 def unpack_rx_in_tuser(word):
