@@ -5,7 +5,8 @@ import numpy as np
 import pytest
 import reedsolo
 
-from crs_model import Build, Profile, RsCode, chase_decode
+from crs_model import Build, Profile, RegModel, RsCode, RxModel, chase_decode
+from crs_model import regs as regmap
 from crs_model import pcs
 from crs_model.channel import levels_for
 from crs_model.chase import chase_erasures, lrs_lists, soft_word
@@ -714,3 +715,139 @@ def test_stream_same_beat_marks():
         expected[first:last + 1] = [1] * (last - first + 1)
     assert pcs.item_marks(schedule, item["number"]) == expected
     assert schedule[2]["burst_end_idx"] == 5 and schedule[2]["burst_start_idx"] == 9
+
+
+# the receive and register models
+def feed_line(model, build, line, levels, profile_marks, first_edge=10, kind=0):
+    """One codeword or block from symbol 0 of a beat, a beat an edge, with burst marks given as
+    {beat: fields}. Returns the edge after the last beat."""
+    w, m = build.w, build.m
+    beats = -(-len(line) // w)
+    for number in range(beats):
+        hard = list(line[number * w:(number + 1) * w])
+        level = list(levels[number * w * m:(number + 1) * w * m])
+        level += [7] * (w * m - len(level))
+        hard += [0] * (w - len(hard))
+        model.beat(first_edge + number, hard, level, sop=number == 0, kind=kind,
+                   marks=profile_marks.get(number))
+    return first_edge + beats
+
+
+@pytest.mark.parametrize("name", ["large", "small"])
+def test_rx_model_block_with_burst(name):
+    """A 2-way block with a line burst of 2·2t symbols is corrected with its erasures and
+    reports ers_used for both codewords, and a second block with a burst of one symbol too many
+    drops them."""
+    build = BUILDS[name]
+    rng = np.random.default_rng(81)
+    w, t = build.w, 16
+    n = 11 * w
+    profile = Profile(n, n - 2 * t, t, ilv=1, ers_max=2 * t, tag=3)
+    code = RsCode(build, profile)
+    model = RxModel(build, profile)
+    edge = 10
+    for length, used in ((4 * t, True), (4 * t + 2, False)):
+        words = [codeword(code, rng) for _ in range(2)]
+        line = interleave(words)
+        first = 3 * w + 5
+        received = list(line)
+        for q in range(first, first + length):
+            received[q] ^= int(rng.integers(1, build.order))
+        last = first + length - 1
+        marks = {first // w: dict(burst_start=1, burst_start_idx=first % w)}
+        marks.setdefault(last // w, {}).update(burst_end=1, burst_end_idx=last % w)
+        edge = feed_line(model, build, received, [7] * (2 * n * build.m), marks, edge) + 2
+    model.finish(edge)
+    outs = [out for out in model.outputs() if out.tuser["eop"]]
+    assert len(outs) == 2
+    for out, used in zip(outs, (True, False)):
+        tuser = out.tuser
+        assert tuser["ers_used"] == tuser["slot1_ers_used"] == int(used)
+        assert tuser["ers_drop"] == tuser["slot1_ers_drop"] == int(not used)
+        assert tuser["uncorr"] == tuser["slot1_uncorr"] == int(not used)
+        assert not tuser["slot2_ers_used"] and not tuser["slot3_ers_drop"] and not tuser["mark_err"]
+    reports = model.codewords()
+    assert reports[0]["released"] == deinterleave(reports[0]["received"], 1)[0] or reports[0]["corr_cnt"]
+    assert all(r["plan"].rho == 2 * t for r in reports[:2])
+
+    # the register model counts both flags and clears them with bits 8 and 9
+    reg = RegModel(build)
+    for out in model.outputs():
+        reg.release(out)
+    assert reg.counter("ers") == 2 and reg.counter("ers_drop") == 2
+    reg.write(regmap.CNT_CLEAR, 1 << 8)
+    assert reg.counter("ers") == 0 and reg.counter("ers_drop") == 2
+    reg.write(regmap.CNT_CLEAR, 1 << 9)
+    assert reg.counter("ers_drop") == 0 and reg.read(regmap.IRQ_STATUS)[0] == regmap.IRQ_UNCORR
+
+
+def test_rx_model_marks_without_ers_max():
+    """Under ers_max 0 the marks change nothing but the marker errors, and rst_n closes a burst."""
+    build = BUILDS["small"]
+    rng = np.random.default_rng(82)
+    w, t = build.w, 8
+    n = 11 * w
+    profile = Profile(n, n - 2 * t, t, tag=1)
+    code = RsCode(build, profile)
+    word = codeword(code, rng)
+    received = list(word)
+    for j in range(20, 26):
+        received[j] ^= 1
+    levels = [7] * (n * build.m)
+    marks = {1: dict(burst_start=1, burst_start_idx=4), 2: dict(burst_end=1, burst_end_idx=2),
+             3: dict(burst_end=1, burst_end_idx=9)}
+    model = RxModel(build, profile)
+    edge = feed_line(model, build, received, levels, marks)
+    plain = RxModel(build, profile)
+    feed_line(plain, build, received, levels, {})
+    model.finish(edge + 2)
+    plain.finish(edge + 2)
+    for mine, other in zip(model.outputs(), plain.outputs()):
+        assert mine.data == other.data
+        assert dict(mine.tuser, mark_err=0) == other.tuser
+    assert [out.tuser["mark_err"] for out in model.outputs()][:4] == [0, 0, 0, 1]
+
+    # a burst open at rst_n is closed, so an end mark after it is a marker error
+    model.beat(edge + 5, [0] * w, [7] * (w * build.m), marks=dict(burst_start=1, burst_start_idx=3))
+    model.reset(edge + 7)
+    model.release(edge + 12)
+    model.beat(edge + 13, [0] * w, [7] * (w * build.m), marks=dict(burst_end=1, burst_end_idx=3))
+    assert model.outputs()[-1].tuser["mark_err"] == 1
+
+    reg = RegModel(build)
+    reg.write(regmap.IRQ_ENABLE, 0x1F)
+    for out in model.outputs():
+        reg.release(out)
+    assert reg.read(regmap.IRQ_STATUS)[0] == regmap.IRQ_MARKER and reg.irq()
+    assert reg.counter("ers") == reg.counter("ers_drop") == 0
+
+
+def test_rx_model_header_marks():
+    build = BUILDS["small"]
+    profile = Profile(11 * build.w, 11 * build.w - 8, 4, tag=1, ers_max=4)
+    model = RxModel(build, profile)
+    hard = list(range(build.w))
+    levels = [6] * (build.w * build.m)
+    out = model._beats
+    model.beat(10, hard, levels, marks=dict(burst_start=1, burst_start_idx=2, burst_end=1,
+                                             burst_end_idx=3))
+    assert out[-1].marks == [0, 0, 1, 1] + [0] * (build.w - 4)
+    zeroed = header_levels(hard, levels, out[-1].marks, build.m, 4)
+    assert [CONFIDENCE[v] for v in zeroed[2 * build.m:4 * build.m]] == [0] * (2 * build.m)
+    assert zeroed[:2 * build.m] == levels[:2 * build.m]
+
+
+def test_register_model_erasure_fields():
+    build = BUILDS["large"]
+    reg = RegModel(build)
+    assert reg.read(regmap.BUILD)[0] >> 24 & 7 == 4
+    assert reg.read(regmap.CNT_ERS) == (0, False) and reg.read(regmap.CNT_ERS_DROP) == (0, False)
+    profile = Profile(544, 514, 15, ers_max=30, tag=9)
+    reg.write(regmap.PROF_NK, profile.nk_word())
+    reg.write(regmap.PROF_CTL, profile.ctl_word())
+    assert reg.read(regmap.PROF_NK)[0] >> 26 == 30
+    assert reg.write(regmap.COMMIT, 1) is False and reg.committed("rx").ers_max == 30
+    reg.write(regmap.PROF_NK, Profile(544, 514, 15, ers_max=31).nk_word())
+    assert reg.write(regmap.COMMIT, 3) is True and reg.committed("rx").ers_max == 30
+    reg.write(regmap.IRQ_ENABLE, 0xFFFF_FFFF)
+    assert reg.read(regmap.IRQ_ENABLE)[0] == 0x1F

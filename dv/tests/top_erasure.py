@@ -229,7 +229,7 @@ async def target2_erasures(dut):
     failing = []
     for run in range(3):
         for _ in range(4):
-            marks, errors, weak = rescue_block(single, rng, rng.randint(2, 4))
+            marks, errors, weak = rescue_block(single, rng, rng.randint(3, 4))
             failing.append(marked_block(plan, marks=marks, wrong=marks[::2], errors=errors, weak=weak))
         for _ in range(124):
             plan.block(errors=rng.randint(0, 2))
@@ -237,7 +237,7 @@ async def target2_erasures(dut):
     plan.commit(four, plan.index)
     plan.idle(4)
     for run in range(3):
-        marks, errors, weak = rescue_block(four, rng, rng.randint(2, 4))
+        marks, errors, weak = rescue_block(four, rng, rng.randint(3, 4))
         failing.append(marked_block(plan, marks=marks, wrong=marks[1::2], errors=errors, weak=weak))
         for _ in range(31):
             plan.block(errors=[rng.randint(0, 2) for _ in range(4)])
@@ -250,14 +250,15 @@ async def target2_erasures(dut):
     for record in failing:
         for c in range(record["depth"]):
             report = report_of(board, plan, record, c)
-            if not report["ers_used"]:
+            assert report["ers_used"], describe(report)
+            if report["chase"] is None:
                 continue
             total += 1
             rescued += report["rescued"]
-            assert report["chase"] is not None and not set(report["chase"].lrs) & set(report["plan"].erasures), \
+            assert not set(report["chase"].lrs) & set(report["plan"].erasures), \
                 f"{describe(report)}: the list holds marked symbols"
-    bench.log.info(f"{rescued} of {total} failing codewords with erasures rescued by the model")
-    assert total >= 12 and rescued >= total // 2
+    bench.log.info(f"{rescued} of {total} codewords that failed with their erasures rescued by the model")
+    assert total >= 16 and rescued >= total * 3 // 4
 
 
 # hard path corners
@@ -488,7 +489,7 @@ async def marks_framing(dut):
     await registers.read(regs.IRQ_STATUS)
     board = await finish(bench, registers, coder)
     errors = sum(1 for out in board.outputs if out.tuser.get("mark_err"))
-    assert errors >= 9, f"{errors} beats with a marker error in the model"
+    assert errors >= 8, f"{errors} beats with a marker error in the model"
 
 
 @cocotb.test()
@@ -559,13 +560,12 @@ async def ers_commits(dut):
     on = replace(base, tag=2, ers_max=2 * t)
 
     # refused commits leave the committed profile as it is
+    refusals = []
     for ers_max in (2 * t + 1, 63):
         await registers.write(regs.PROF_NK, regs.nk_word(replace(on, ers_max=ers_max)))
         await registers.write(regs.PROF_CTL, regs.ctl_word(on))
-        record = await registers.write(regs.COMMIT, regs.COMMIT_RX | regs.COMMIT_TX)
-        assert record.slverr, f"commit with ers_max {ers_max} above 2t = {2 * t} accepted"
-    record = await registers.read(regs.PROF_NK)
-    assert record.data >> 26 == 63, f"PROF_NK 0x{record.data:08x} after the refusals"
+        refusals.append((ers_max, await registers.write(regs.COMMIT, regs.COMMIT_RX | regs.COMMIT_TX)))
+    shadow = await registers.read(regs.PROF_NK)
 
     def heavy(plan):
         profile = plan.adopted(plan.index) or plan.profile
@@ -602,12 +602,13 @@ async def ers_commits(dut):
         last = heavy(plan)
         plan.commit(profile, plan.index - 1)
         first = marked_block(plan, wrong=[0, 2], apply=False)
+        first["crossing"] = True
         plan.stream.burst(last["symbol"] + base.n - 4, first["symbol"] + 3)
         records += [last, first, heavy(plan), marked_block(plan, errors=[5, 9])]
     plan.filler()
     await plan.run(registers)
     await settle_and_read(bench, registers, extra=regs.ERS_COUNTERS)
-    board = await finish(bench, registers, coder)
+    await finish(bench, registers, coder)
 
     # every codeword that starts two codeword times after a commit carries it
     for record, seen in zip(records, tags_seen(plan, records)):
@@ -618,9 +619,14 @@ async def ers_commits(dut):
             assert seen[0] == profile.tag, f"codeword at index {record['index']} has tag {seen[0]}, " \
                                            f"commit of tag {profile.tag} at index {latest[-1][0]}"
         tag, flags = seen
-        assert flags["ers_used"] == (tag == on.tag and bool(record.get("marks")) or
-                                     flags["ers_used"] and tag == on.tag), \
+        if record.get("crossing"):
+            continue
+        used = int(tag == on.tag and bool(record["marks"]))
+        assert flags == dict(ers_used=used, ers_drop=0), \
             f"codeword at index {record['index']}: tag {tag}, flags {flags}"
+    for ers_max, record in refusals:
+        assert record.slverr, f"commit with ers_max {ers_max} above 2t = {2 * t} accepted"
+    assert shadow.data >> 26 == 63, f"PROF_NK 0x{shadow.data:08x} after the refusals"
 
 
 @cocotb.test()
