@@ -614,8 +614,8 @@ Makefile.
 Errors and erasures
 -------------------
 
-The feature is not yet built into the block, so it is checked in the model
-and in the benches of its first three units. ``dv/model/test_erasure.py`` checks
+The feature is checked in the model, in the benches of its units and in the
+top-level tests of ``test_top_erasure.py``. ``dv/model/test_erasure.py`` checks
 every hard result of the model's errors-and-erasures decoder against a
 decoder written independently in the test (field tables from galois, a
 textbook solver on the Forney syndromes and a direct solve of the errata
@@ -626,7 +626,71 @@ first, the last and the parity symbols, marked symbols that are correct, the
 rule that uses or drops a codeword's erasures, Chase decoding with erasures
 against a reference Chase, and the burst order rules of the interface
 specification. Without marks the new decoder must give the result of the
-errors-only decoder on 300 random words per field.
+errors-only decoder on 300 random words per field. The receive and register
+models are checked with marks as well: a 2-way block with a line burst of 2·2t
+symbols and one with a burst a symbol longer, marks under ``ers_max`` 0, a burst
+closed by ``rst_n``, the zeroed confidences of marked header symbols, the
+counters ``CNT_ERS`` and ``CNT_ERS_DROP`` with their clear bits, the marker
+interrupt and the commit rule on ``ers_max``.
+
+The top-level environment drives the burst marks of ``s_axis_rx_tuser`` from
+marks placed on stream symbols, so a burst can run over beats, idle cycles,
+codewords and blocks. The scoreboard feeds every accepted beat with its marks
+to the model, and compares ``eop_ers`` and ``mark_err`` of every output beat
+with it, as it does every other field. The erasure tests also read
+``CNT_ERS`` and ``CNT_ERS_DROP`` with the other counters and ``IRQ_STATUS``
+after every case, and enable the marker interrupt, so the ``irq`` pin is
+compared as well. Each case below runs on both fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case (``test_top_erasure.py``)
+     - Stimulus and checks
+   * - ``target1_erasures``
+     - Blocks back to back at full rate with split beats under 24 commits
+       that change ``ers_max``, t and I, a marked line burst in four blocks of
+       five, unmarked errors within 2ν + ρ ≤ 2t and some bursts past it. No
+       input stall, every beat released exactly 1,024 cycles after it
+       arrived, every codeword compared with the model.
+   * - ``target2_erasures``
+     - Codewords with 2ν + ρ = 2t + 2 whose one weak unmarked error Chase
+       must flip, at I = 1 in runs of four and at I = 4 four in one block,
+       each run followed by 124 codewords that decode. The marked symbols
+       have confidence 0, so a list that holds them is caught. Every rescue
+       of the model must be released bit for bit and within the window.
+   * - ``hard_corners``
+     - ρ = 2t alone, 2ν + ρ = 2t as 32 + 0, 30 + 1 and 20 + 3 (t = 13), also
+       against reedsolo's erasure decoder, 2ν + ρ = 2t + 1, line bursts of
+       I·2t at I = 1, 2 and 4, marked symbols that are correct, erasures on
+       the parity symbols, on symbol 0 and on symbol n − 1, ρ = ``ers_max``
+       + 1 and five runs (both dropped), and ρ = 2t − 2 with two errors whose
+       last Forney syndrome is zero.
+   * - ``marks_framing``
+     - Bursts across the beat of a split, across idle cycles and across the
+       boundary of two 2-way blocks, both accepted same-beat orders, every
+       kind of marker error (an index of W and of 63 among them), and a
+       burst open across a block aborted by a strobe and one aborted by idle
+       cycles.
+   * - ``rst_n_burst``
+     - ``rst_n`` alone with a burst open, and a beat with an end mark
+       accepted in the first cycle after the release, which is a marker
+       error.
+   * - ``ers_commits``
+     - Commits that switch ``ers_max`` between 0 and 2t under traffic and
+       while idle, each taking effect within two codeword times, two
+       commits with ``ers_max`` above 2t refused, and bursts across each
+       switch followed by a marked and an unmarked codeword.
+   * - ``marked_headers``
+     - Marked header symbols under ``ers_max`` 0 and above zero, and a
+       burst that opens in a header and ends in the unused tail of its beat.
+   * - ``dropped_rescue``
+     - Codewords with ρ above ``ers_max`` whose Chase decode needs a weak
+       marked symbol in the list of least-reliable symbols.
+   * - ``ers_max_zero``
+     - Marked bursts under profiles with ``ers_max`` 0 at I = 1, 2 and 4.
+       The model must give the same output as without the marks.
 
 The bench of ``crs_rx_marks`` (``dv/units/rx_marks``) drives random marks,
 both accepted and both rejected same-beat orders, stray marks, indices of W or

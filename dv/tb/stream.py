@@ -42,8 +42,24 @@ class RxStream:
         return len(self.closed) * self.w + self.position
 
     # burst marks
+    def _marks_of(self, number):
+        if number < len(self.closed):
+            return self.entries[self.closed[number]]
+        if number == len(self.closed) and self.beat is not None:
+            return self.beat
+        return self.pending.get(number, {})
+
+    def free(self, symbol, mark):
+        """Beat of stream symbol `symbol` holds no `mark` ("burst_start" or "burst_end") yet."""
+        return not self._marks_of(symbol // self.w).get(mark)
+
     def beat_marks(self, number, **fields):
-        """Raw mark fields of beat `number`, which need not be open yet."""
+        """Raw mark fields of beat `number`, which need not be open yet. A beat holds one start
+        and one end mark, so a second one is refused."""
+        held = self._marks_of(number)
+        for mark in ("burst_start", "burst_end"):
+            if fields.get(mark) and held.get(mark):
+                raise ValueError(f"beat {number} already holds a {mark} mark")
         if number < len(self.closed):
             self.entries[self.closed[number]].update(fields)
         elif number == len(self.closed) and self.beat is not None:

@@ -44,21 +44,29 @@ def line_runs(positions):
     return runs
 
 
-def mark_symbols(plan, symbols):
+def mark_symbols(plan, symbols, strict=True):
     """Bursts over stream symbols, one for each run. A beat takes one start and one end, so runs
-    that would need two of either in a beat are refused."""
+    that would need two of either in a beat are refused, by an error when strict and otherwise
+    by returning False with nothing marked."""
     w = plan.bench.w
+    stream = plan.stream
     starts, ends = set(), set()
-    for first, last in line_runs(symbols):
-        if first // w in starts or last // w in ends:
-            raise ValueError(f"burst {first}..{last} needs a second mark in a beat")
+    runs = line_runs(symbols)
+    for first, last in runs:
+        if (first // w in starts or last // w in ends or not stream.free(first, "burst_start")
+                or not stream.free(last, "burst_end")):
+            if strict:
+                raise ValueError(f"burst {first}..{last} needs a second mark in a beat")
+            return False
         starts.add(first // w)
         ends.add(last // w)
-        plan.stream.burst(first, last)
+    for first, last in runs:
+        stream.burst(first, last)
+    return True
 
 
 def marked_block(plan, marks=(), wrong=(), errors=(), weak=(), mark_confidence=0, words=None,
-                 received=None, gaps=None, apply=True):
+                 received=None, gaps=None, apply=True, strict=True):
     """A block under the adopted profile. Positions are line symbols of the block: `marks` are
     marked, `wrong` take random values, `weak` flip one bit that alone has confidence 0, and
     `errors` take random values with low confidence. Marked symbols have every bit at
@@ -86,8 +94,8 @@ def marked_block(plan, marks=(), wrong=(), errors=(), weak=(), mark_confidence=0
     record = plan.block(words=words, sent=sent, levels=[levels[c::depth] for c in range(depth)],
                         gaps=gaps)
     record["marks"] = sorted(marks)
-    if apply and marks:
-        mark_symbols(plan, [record["symbol"] + q for q in marks])
+    if apply and marks and not mark_symbols(plan, [record["symbol"] + q for q in marks], strict):
+        record["marks"] = []
     return record
 
 
@@ -163,7 +171,7 @@ async def target1_erasures(dut):
         for c in range(depth):
             free = [q for q in range(c, profile.span, depth) if q not in marks]
             errors += rng.sample(free, nu)
-        blocks.append(marked_block(plan, marks=marks, wrong=wrong, errors=errors))
+        blocks.append(marked_block(plan, marks=marks, wrong=wrong, errors=errors, strict=False))
     plan.filler()
     await plan.run(registers)
     await settle_and_read(bench, registers, extra=regs.ERS_COUNTERS)
@@ -194,13 +202,13 @@ async def target1_erasures(dut):
 
 
 # target 2
-def rescue_block(profile, rng, nu):
+def rescue_block(profile, rng, nu, w):
     """Line positions of a block whose codewords fail with their erasures and that Chase
     rescues: one line burst gives each codeword rho marked symbols, and each has nu - 1 hard
     errors and one weak error unmarked, so that 2nu + rho = 2t + 2."""
     depth, n = profile.depth, profile.n
     rho = 2 * profile.t + 2 - 2 * nu
-    first = rng.randrange(0, n - rho + 1) * depth
+    first = rng.randrange(w, n - rho - w) * depth
     marks = list(range(first, first + depth * rho))
     errors, weak = [], []
     for c in range(depth):
@@ -229,7 +237,7 @@ async def target2_erasures(dut):
     failing = []
     for run in range(3):
         for _ in range(4):
-            marks, errors, weak = rescue_block(single, rng, rng.randint(3, 4))
+            marks, errors, weak = rescue_block(single, rng, rng.randint(3, 4), bench.w)
             failing.append(marked_block(plan, marks=marks, wrong=marks[::2], errors=errors, weak=weak))
         for _ in range(124):
             plan.block(errors=rng.randint(0, 2))
@@ -237,7 +245,7 @@ async def target2_erasures(dut):
     plan.commit(four, plan.index)
     plan.idle(4)
     for run in range(3):
-        marks, errors, weak = rescue_block(four, rng, rng.randint(3, 4))
+        marks, errors, weak = rescue_block(four, rng, rng.randint(3, 4), bench.w)
         failing.append(marked_block(plan, marks=marks, wrong=marks[1::2], errors=errors, weak=weak))
         for _ in range(31):
             plan.block(errors=[rng.randint(0, 2) for _ in range(4)])
@@ -316,6 +324,11 @@ async def hard_corners(dut):
     four = replace(block_profile(build, rng, 5, ilv=2, t=16, soft_en=0), ers_max=32)
     cases = []
 
+    # every case starts a beat, so that no two cases share a beat's marks
+    def case(label, **fields):
+        plan.filler()
+        cases.append((label, marked_block(plan, **fields)))
+
     def spread(profile, rho, nu, marked=None):
         first = rng.randrange(0, profile.n - rho + 1) if marked is None else None
         marked = list(range(first, first + rho)) if marked is None else marked
@@ -332,22 +345,22 @@ async def hard_corners(dut):
         for _ in range(2):
             marked, errors = spread(p16, rho, nu)
             chosen = [j for j in marked if rng.random() < wrong]
-            cases.append((label, marked_block(plan, marks=marked, wrong=chosen, errors=errors)))
+            case(label, marks=marked, wrong=chosen, errors=errors)
     parity = list(range(n - 32, n))
-    cases.append(("parity erased", marked_block(plan, marks=parity, wrong=parity[::2])))
+    case("parity erased", marks=parity, wrong=parity[::2])
     marked, errors = spread(p16, 3, 2, marked=[0, 1, 2])
-    cases.append(("symbol 0", marked_block(plan, marks=[0, 1, 2], wrong=[0, 2], errors=errors)))
-    cases.append(("symbol 0 alone", marked_block(plan, marks=[0], wrong=[0], errors=errors[:1])))
-    cases.append(("symbol n - 1", marked_block(plan, marks=[n - 1], wrong=[n - 1], errors=errors)))
+    case("symbol 0", marks=[0, 1, 2], wrong=[0, 2], errors=errors)
+    case("symbol 0 alone", marks=[0], wrong=[0], errors=errors[:1])
+    case("symbol n - 1", marks=[n - 1], wrong=[n - 1], errors=errors)
     ends = [0, 1, n - 2, n - 1]
-    cases.append(("both ends", marked_block(plan, marks=ends, wrong=ends)))
+    case("both ends", marks=ends, wrong=ends)
     plan.filler()
 
     plan.commit(p13, plan.index)
     plan.idle(2)
     for _ in range(3):
         marked, errors = spread(p13, 20, 3)
-        cases.append(("rho 20 nu 3", marked_block(plan, marks=marked, wrong=marked[::2], errors=errors)))
+        case("rho 20 nu 3", marks=marked, wrong=marked[::2], errors=errors)
     plan.filler()
 
     # ers_max 10: eleven marks, and five runs, both dropped
@@ -355,11 +368,11 @@ async def hard_corners(dut):
     plan.idle(2)
     for _ in range(2):
         marked, errors = spread(p10, 11, 4)
-        cases.append(("rho ers_max + 1", marked_block(plan, marks=marked, wrong=marked[:5], errors=errors)))
+        case("rho ers_max + 1", marks=marked, wrong=marked[:5], errors=errors)
         runs = [j for first in range(5, n - 2 * w, 2 * w)[:5] for j in (first, first + 1)]
-        cases.append(("five runs", marked_block(plan, marks=runs, wrong=runs[::2])))
-        cases.append(("ten marks", marked_block(plan, marks=list(range(40, 50)), wrong=list(range(40, 47)),
-                                                errors=rng.sample(range(60, n), 3))))
+        case("five runs", marks=runs, wrong=runs[::2])
+        case("ten marks", marks=list(range(40, 50)), wrong=list(range(40, 47)),
+                                                errors=rng.sample(range(60, n), 3))
     plan.filler()
 
     # marked line bursts of I·2t
@@ -370,7 +383,7 @@ async def hard_corners(dut):
             span = profile.depth * 32
             first = rng.randrange(0, profile.span - span + 1)
             burst = list(range(first, first + span))
-            cases.append((f"line burst of {span}", marked_block(plan, marks=burst, wrong=burst)))
+            case(f"line burst of {span}", marks=burst, wrong=burst)
         plan.filler()
 
     # rho = 2t - 2 with two errors and a last Forney syndrome of zero
@@ -379,8 +392,8 @@ async def hard_corners(dut):
     code = coder.code(p16)
     for _ in range(3):
         sent, received, erasures = forney_zero_word(coder, p16, rng, code)
-        cases.append(("last Forney syndrome zero", marked_block(plan, marks=erasures, words=[sent],
-                                                                received=[received])))
+        case("last Forney syndrome zero", marks=erasures, words=[sent],
+                                                                received=[received])
     plan.filler()
     await plan.run(registers)
     await settle_and_read(bench, registers, extra=regs.ERS_COUNTERS)
@@ -567,11 +580,11 @@ async def ers_commits(dut):
         refusals.append((ers_max, await registers.write(regs.COMMIT, regs.COMMIT_RX | regs.COMMIT_TX)))
     shadow = await registers.read(regs.PROF_NK)
 
-    def heavy(plan):
+    def heavy(plan, tail=True):
         profile = plan.adopted(plan.index) or plan.profile
-        first = rng.randrange(0, profile.n - t - 3)
+        first = rng.randrange(0, profile.n - t - 3 - (0 if tail else 2 * w))
         marks = list(range(first, first + t + 3))
-        return marked_block(plan, marks=marks, wrong=marks)
+        return marked_block(plan, marks=marks, wrong=marks, strict=False)
 
     # busy: commits among codewords back to back
     plan = Plan(bench, coder, build.reset_profile)
@@ -595,11 +608,12 @@ async def ers_commits(dut):
         plan.commit(profile, plan.index)
         plan.idle(2)
         records.append(heavy(plan))
+        records[-1]["expected"] = profile
         plan.filler()
 
     # bursts across switches, each followed by a marked and an unmarked codeword
     for profile in (off, on):
-        last = heavy(plan)
+        last = heavy(plan, tail=False)
         plan.commit(profile, plan.index - 1)
         first = marked_block(plan, wrong=[0, 2], apply=False)
         first["crossing"] = True
@@ -619,6 +633,9 @@ async def ers_commits(dut):
             assert seen[0] == profile.tag, f"codeword at index {record['index']} has tag {seen[0]}, " \
                                            f"commit of tag {profile.tag} at index {latest[-1][0]}"
         tag, flags = seen
+        if "expected" in record:
+            assert tag == record["expected"].tag, \
+                f"codeword two cycles after an idle commit of tag {record['expected'].tag} has tag {tag}"
         if record.get("crossing"):
             continue
         used = int(tag == on.tag and bool(record["marks"]))
@@ -688,7 +705,7 @@ async def dropped_rescue(dut):
     failing = []
     for run in range(2):
         for _ in range(2):
-            first = rng.randrange(0, profile.n - 6)
+            first = rng.randrange(build.w, profile.n - 6 - build.w)
             marks = list(range(first, first + 6))
             free = [j for j in range(profile.n) if j not in marks]
             failing.append(marked_block(plan, marks=marks, weak=[marks[2]], errors=rng.sample(free, t),
