@@ -112,10 +112,6 @@ def random_burst(rng, profile, budget):
     return list(range(first, first + length))
 
 
-def per_codeword(marks, depth, c):
-    return sum(1 for q in marks if q % depth == c)
-
-
 async def enable_irq(registers):
     await registers.write(regs.IRQ_ENABLE, 0x1F)
 
@@ -189,11 +185,14 @@ async def target1_erasures(dut):
             report = report_of(board, plan, record, c)
             used += report["ers_used"]
             dropped += report["ers_drop"]
-            rho = per_codeword(record["marks"], record["depth"], c) if report["profile"].ers_max else 0
-            errors = record["errors"][c] - (sum(1 for q in record["marks"] if q % record["depth"] == c
-                                                and record["sent"][q] != interleave(record["words"])[q])
-                                            if report["ers_used"] else 0)
-            if report["ers_used"] and 2 * errors + rho <= 2 * report["profile"].t:
+            if not report["ers_used"]:
+                continue
+
+            # errors on the unmarked symbols
+            erased = set(report["plan"].erasures)
+            nu = sum(1 for j, (a, b) in enumerate(zip(report["received"], record["words"][c]))
+                     if a != b and j not in erased)
+            if 2 * nu + len(erased) <= 2 * report["profile"].t:
                 assert not report["uncorr"] and report["released"] == record["words"][c], describe(report)
                 corrected += 1
     bench.log.info(f"{len(blocks)} blocks: {used} codewords used their erasures, {dropped} dropped, "
@@ -403,13 +402,14 @@ async def hard_corners(dut):
         for c in range(record["depth"]):
             report = report_of(board, plan, record, c)
             marks = [q // record["depth"] for q in record["marks"] if q % record["depth"] == c]
-            rho, nu = len(marks), sum(1 for j, (a, b) in enumerate(zip(report["received"], record["words"][c]))
-                                      if a != b and j not in marks)
+            sent = record["words"][c]
+            rho = len(marks)
+            nu = sum(1 for j, (a, b) in enumerate(zip(report["received"], sent)) if a != b and j not in marks)
             within = report["ers_used"] and 2 * nu + rho <= 2 * report["profile"].t
             bench.log.info(f"{label}: {describe(report)}")
             if within:
-                assert not report["uncorr"] and report["released"] == record["words"][c], f"{label}: {describe(report)}"
-                changed = sum(1 for a, b in zip(report["received"], record["words"][c]) if a != b)
+                assert not report["uncorr"] and report["released"] == sent, f"{label}: {describe(report)}"
+                changed = sum(1 for a, b in zip(report["received"], sent) if a != b)
                 assert report["corr_cnt"] == changed, f"{label}: {describe(report)}"
             if within:
                 expected = reedsolo_errata(build, report["profile"].t, report["received"], marks)
@@ -600,6 +600,7 @@ async def ers_commits(dut):
         index += rng.randint(3 * cycles, 5 * cycles)
     while plan.index < index + 3 * cycles:
         records.append(heavy(plan))
+    busy = len(records)
     plan.filler()
 
     # idle: each commit with nothing open, followed by a codeword two cycles on
@@ -625,10 +626,10 @@ async def ers_commits(dut):
     await finish(bench, registers, coder)
 
     # every codeword that starts two codeword times after a commit carries it
-    for record, seen in zip(records, tags_seen(plan, records)):
+    for number, (record, seen) in enumerate(zip(records, tags_seen(plan, records))):
         assert seen is not None, f"codeword at index {record['index']} not released"
         latest = [(i, p) for i, p in commits if i < record["index"]]
-        if latest and record["index"] - latest[-1][0] >= 2 * cycles and record["index"] < commits[-1][0] + 3 * cycles:
+        if number < busy and latest and record["index"] - latest[-1][0] >= 2 * cycles:
             profile = latest[-1][1]
             assert seen[0] == profile.tag, f"codeword at index {record['index']} has tag {seen[0]}, " \
                                            f"commit of tag {profile.tag} at index {latest[-1][0]}"
@@ -673,8 +674,8 @@ async def marked_headers(dut):
             traffic.plan.idle(2)
         traffic.payload_until(traffic.free)
         traffic.wait_free()
-        header = traffic.header(levels[1000 + number] if number % 2 else join_levels(sent[3], np.full(code.bits, 2)),
-                                f"header {number}")
+        word = levels[1000 + number] if number % 2 else join_levels(sent[3], np.full(code.bits, 2))
+        header = traffic.header(word, f"header {number}")
         if number % 2 == 0:
             stream.burst(header["symbol"] + 1, header["symbol"] + min(symbols, build.w) - 2)
         else:
@@ -753,7 +754,8 @@ async def ers_max_zero(dut):
 
     # the model without marks gives the same beats apart from mark_err
     marked = bench.rx_in
-    bench.rx_in = [(edge, {k: v for k, v in beat.items() if not k.startswith("burst")}) for edge, beat in marked]
+    bench.rx_in = [(edge, {key: value for key, value in beat.items() if not key.startswith("burst")})
+                   for edge, beat in marked]
     from tb.scoreboard import Scoreboard
     plain = Scoreboard(bench)
     plain._datapath_pass()

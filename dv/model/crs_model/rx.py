@@ -57,14 +57,16 @@ class _Codeword:
                       slot=slot, depth=self.depth)
         if self.depth == 1:
             return dict(common, received=list(self.received), levels=list(self.levels),
-                        marks=list(self.marks), plan=self.members[0]["plan"] if self.members else None,
+                        marks=list(self.marks),
+                        plan=self.members[0]["plan"] if self.members else None,
                         released=list(self.released if self.released is not None else self.received),
                         positions=list(self.positions), soft_due=self.soft_due, chase=self.chase,
                         **self.status)
         if self.members is not None:
             member = self.members[slot]
             return dict(common, received=list(member["received"]), levels=list(member["levels"]),
-                        marks=list(member["marks"]), plan=member["plan"], released=list(member["released"]), positions=list(member["positions"]),
+                        marks=list(member["marks"]), plan=member["plan"],
+                        released=list(member["released"]), positions=list(member["positions"]),
                         soft_due=member["soft_due"], chase=member["chase"], **member["status"])
 
         # open, aborted or discarded: the codeword's share of the symbols so far
