@@ -1,7 +1,7 @@
 import os
 import random
 import sys
-from dataclasses import dataclass, replace
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import cocotb
@@ -11,9 +11,12 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
+sys.path.insert(0, str(HERE.parents[1] / "model"))
 
 from common import runner  # noqa: E402
 from common.reset import assert_before_clock  # noqa: E402
+from crs_model.erasure import BurstTracker, codeword_marks, pack_marks, runs  # noqa: E402
+from units.crs_structs import ERS_COUNT, unpack  # noqa: E402
 
 CONF_OF_LEVEL = (3, 2, 1, 0, 0, 1, 2, 3)
 CW_GAP_MAX = 8
@@ -24,23 +27,30 @@ CW_MIN_CYCLES = 11
 BLOCK_MAX_BEATS = 64
 KIND_PAYLOAD = 0
 KIND_HEADER = 1
+# results of crs_rx_runs leave this many cycles after the row that ends the block
+RUNS_LATENCY = 7
+ILV_MAX = 4
+ERS_RUNS = 4
+RHO_SAT = 33
+PROF_W = 47
 
 # crs_marks_t, first field in the most significant bits
 MARK_FIELDS = (
+    ("mark_err", 1),
     ("row", 10),
     ("valid", 1),
     ("sop", 1),
     ("rej", 1),
     ("sop_idx", 6),
     ("sop_kind", 1),
-    ("sop_prof", 41),
+    ("sop_prof", PROF_W),
     ("eop", 1),
     ("eop_idx", 6),
     ("eop_kind", 1),
     ("eop_overrun", 1),
     ("eop_entry", 8),
     ("eop_start_row", 10),
-    ("eop_prof", 41),
+    ("eop_prof", PROF_W),
     ("abort", 1),
     ("abort_kind", 1),
     ("abort_tag", 8),
@@ -56,6 +66,7 @@ class Profile:
     soft_en: int = 0
     hbank: int = 0
     ilv: int = 0
+    ers_max: int = 0
 
     @property
     def k(self):
@@ -66,7 +77,7 @@ class Profile:
         return 1 << self.ilv
 
     def pack(self):
-        word = (self.ilv << 8) | self.tag
+        word = (((self.ers_max << 2) | self.ilv) << 8) | self.tag
         for value, width in ((self.hbank, 2), (self.soft_en, 1), (self.eta, 3), (self.t, 5),
                              (self.k, 10), (self.n, 10)):
             word = (word << width) | value
@@ -80,10 +91,18 @@ class Stim:
     idx: int = 0
     kind: int = KIND_PAYLOAD
     commit: Profile | None = None
+    # burst mark indices, None for no mark
+    start: int | None = None
+    end: int | None = None
+
+    def burst(self):
+        return dict(burst_start=int(self.start is not None), burst_start_idx=self.start or 0,
+                    burst_end=int(self.end is not None), burst_end_idx=self.end or 0)
 
 
-def beat(idx=None, kind=KIND_PAYLOAD, commit=None):
-    return Stim(valid=True, sop=idx is not None, idx=idx or 0, kind=kind, commit=commit)
+def beat(idx=None, kind=KIND_PAYLOAD, commit=None, start=None, end=None):
+    return Stim(valid=True, sop=idx is not None, idx=idx or 0, kind=kind, commit=commit,
+                start=start, end=end)
 
 
 def idle(commit=None):
@@ -118,6 +137,7 @@ class Codeword:
     length: int
     count: int = 0
     gap: int = 0
+    marks: list = field(default_factory=list)
 
 
 class FrontModel:
@@ -132,6 +152,7 @@ class FrontModel:
         self.hbank_syms = (0, 0)
         self.last_header = None
         self.cycle = 0
+        self.tracker = BurstTracker(width)
 
     def reset(self, prof):
         self.cur = prof
@@ -140,6 +161,7 @@ class FrontModel:
         self.entry = 0
         self.last_header = None
         self.cycle = 0
+        self.tracker.reset()
 
     def commit(self, prof):
         self.pend = prof
@@ -173,12 +195,16 @@ class FrontModel:
         else:
             row["eop_entry"] = self.entry
             self.entry = (self.entry + cw.prof.depth) % QUEUE_DEPTH
+        if cw.kind == KIND_PAYLOAD:
+            row["runs"] = (cw.prof.ilv, runs_results(cw.marks, cw.prof.depth, row["eop_entry"]))
         self.open = None
 
     def step(self, accepted, stim, hbank_valid, row_number):
         row = {name: 0 for name, _ in MARK_FIELDS}
         row["row"] = row_number
         row["valid"] = int(accepted)
+        row["ers"] = [0] * self.width
+        row["header_marked"] = [0] * self.width
         self.cycle += 1
         if not accepted:
             if self.open is not None:
@@ -202,6 +228,10 @@ class FrontModel:
                 length = prof.n << prof.ilv
             start_fields = dict(sop_idx=stim.idx, sop_kind=stim.kind, sop_prof=prof.pack())
 
+        # burst state on every accepted beat
+        bits, error = self.tracker.beat(**stim.burst())
+        row["mark_err"] = int(error)
+
         for sym in range(self.width):
             if stim.sop and sym == stim.idx:
                 if self.open is not None:
@@ -212,6 +242,13 @@ class FrontModel:
                     self.open = Codeword(stim.kind, prof, row_number, length)
                     row.update(sop=1, **start_fields)
             if self.open is not None:
+                # a mark acts only in a codeword whose profile allows erasures
+                acting = bits[sym] if self.open.prof.ers_max else 0
+                if self.open.kind == KIND_PAYLOAD:
+                    row["ers"][sym] = acting
+                    self.open.marks.append(acting)
+                else:
+                    row["header_marked"][sym] = acting
                 self.open.count += 1
                 if self.open.count == self.open.length:
                     self._close(row, sym)
@@ -222,6 +259,27 @@ class FrontModel:
                 self._abort(row)
             row.update(rej=1, **start_fields)
         return row
+
+
+def runs_results(line_marks, depth, entry):
+    """Runs of every codeword of a block, codeword 0 first, as crs_rx_runs gives them."""
+    results = []
+    for slot, marks in enumerate(codeword_marks(line_marks, depth)):
+        spans = runs(marks)
+        results.append({
+            "entry": (entry + slot) % QUEUE_DEPTH,
+            "run_cnt": min(len(spans), ERS_RUNS + 1),
+            "ers": {"rho": min(sum(marks), RHO_SAT),
+                    "runs": [{"start": start, "len": min(length, RHO_SAT)}
+                             for start, length in spans[:ERS_RUNS]]
+                    + [{"start": 0, "len": 0}] * max(ERS_RUNS - len(spans), 0)},
+        })
+    return results + [{"entry": 0, "run_cnt": 0, "ers": {"rho": 0, "runs": [
+        {"start": 0, "len": 0}] * ERS_RUNS}}] * (ILV_MAX - depth)
+
+
+def bits_of(word, width):
+    return [(word >> lane) & 1 for lane in range(width)]
 
 
 class Bench:
@@ -243,6 +301,9 @@ class Bench:
         self.hbank_use = {}
         self.ready_seen = {}
         self.rows_checked = 0
+        self.runs_checked = 0
+        # marks and erasure limits of the random tests, apart from the framing draws
+        self.mark_rng = random.Random(seed + 1000)
         self.at_falling_edge = False
         self.stalled = None
         self.clock_started = False
@@ -267,7 +328,8 @@ class Bench:
             hard = self.rng.getrandbits(self.width * self.m)
             levels = self.rng.getrandbits(3 * self.width * self.m)
         dut.s_axis_rx_tvalid.value = int(stim.valid)
-        dut.s_axis_rx_tuser.value = (stim.kind << 7) | (stim.idx << 1) | int(stim.sop)
+        dut.s_axis_rx_tuser.value = (pack_marks(**stim.burst()) | (stim.kind << 7) |
+                                     (stim.idx << 1) | int(stim.sop))
         dut.regs_front_commit_q.value = int(stim.commit is not None)
         if stim.commit is not None:
             dut.regs_front_prof_q.value = stim.commit.pack()
@@ -284,6 +346,10 @@ class Bench:
         out["second"] = read(dut.front_rx_second_q)
         out["conf"] = read(dut.front_rx_conf_q)
         out["bitconf"] = read(dut.front_rx_bitconf_q)
+        out["ers"] = bits_of(read(dut.front_rx_ers_q), self.width)
+        out["ers_valid"] = read(dut.front_ers_valid_q)
+        out["ers_ilv"] = read(dut.front_ers_ilv_q)
+        out["ers_cw"] = unpack((ERS_COUNT, ILV_MAX), read(dut.front_ers_cw_q))
         self.outputs[self.edge] = out
         self.status[self.edge] = (read(dut.front_regs_cur_tag_q),
                                   read(dut.front_regs_pend_q))
@@ -315,7 +381,8 @@ class Bench:
             await ReadOnly()
             out = self._observe()
             assert self.ready_seen[self.edge] == 0, "tready high during reset"
-            assert out["valid"] == 0 and out["row"] == 0
+            assert out["valid"] == 0 and out["row"] == 0 and out["mark_err"] == 0
+            assert out["ers_valid"] == 0, "runs results during reset"
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         dut.regs_front_commit_q.value = 0
@@ -355,7 +422,7 @@ class Bench:
         self._check(out)
         return self.edge
 
-    def _expected_data(self, hard, levels):
+    def _expected_data(self, hard, levels, header_marked):
         bitconf = 0
         conf = 0
         second = hard
@@ -365,7 +432,8 @@ class Bench:
             for bit in range(self.m):
                 pos = sym * self.m + bit
                 bit_conf = CONF_OF_LEVEL[(levels >> (3 * pos)) & 7]
-                bitconf |= bit_conf << (2 * pos)
+                if not header_marked[sym]:
+                    bitconf |= bit_conf << (2 * pos)
                 if bit_conf < low_conf:
                     low_conf = bit_conf
                     low_bit = bit
@@ -382,6 +450,7 @@ class Bench:
             assert self.ready_seen[self.edge], f"edge {self.edge}: tready fell"
         if since == 3:
             assert self.ready_seen[self.edge], "tready still low four cycles after reset"
+        self._check_runs(out)
         source = self.edge - (FRONT_LATENCY - 1)
         if source < self.first_edge:
             assert all(out[name] == 0 for name, _ in MARK_FIELDS if name != "row"), (
@@ -393,18 +462,39 @@ class Bench:
                 f"row of edge {source}: {name} is {out[name]:#x}, expected {exp[name]:#x}\n"
                 f"got {out}\nexpected {exp}")
         if exp["valid"]:
-            for name, value in self._expected_data(*self.beat_data.pop(source)).items():
+            data = self._expected_data(*self.beat_data.pop(source), exp["header_marked"])
+            for name, value in data.items():
                 assert out[name] == value, f"row of edge {source}: {name} differs"
+            assert out["ers"] == exp["ers"], (
+                f"row of edge {source}: erasure bits {out['ers']}, expected {exp['ers']}")
         self.rows_checked += 1
+
+    def _check_runs(self, out):
+        source = self.edge - (FRONT_LATENCY - 1) - RUNS_LATENCY
+        want = self.expected[source].get("runs") if source >= self.first_edge else None
+        assert out["ers_valid"] == int(want is not None), (
+            f"edge {self.edge}: runs valid {out['ers_valid']} for the row of edge {source}")
+        if want is not None:
+            ilv, sets = want
+            assert out["ers_ilv"] == ilv, f"edge {self.edge}: runs depth {out['ers_ilv']}"
+            assert out["ers_cw"] == sets, (
+                f"row of edge {source}: runs {out['ers_cw']}, expected {sets}")
+            self.runs_checked += 1
 
     async def run(self, stims):
         return [await self.cycle(stim) for stim in stims]
 
     async def drain(self):
-        await self.run(idles(FRONT_LATENCY))
+        await self.run(idles(FRONT_LATENCY + RUNS_LATENCY))
 
     def out_for(self, edge):
         return self.outputs[edge + FRONT_LATENCY - 1]
+
+    def runs_for(self, edge):
+        """Runs results of the block whose last beat was accepted at edge."""
+        out = self.outputs[edge + FRONT_LATENCY - 1 + RUNS_LATENCY]
+        assert out["ers_valid"], f"no runs results for the block ending at edge {edge}"
+        return out["ers_ilv"], out["ers_cw"]
 
     async def start(self, prof):
         await self.reset(prof)
@@ -607,6 +697,27 @@ async def reset_reload(dut):
     assert bench.out_for(edges[-1])["eop"] and bench.out_for(edges[-1])["eop_entry"] == 0
 
 
+def with_ers_max(bench, commit):
+    """A random erasure limit for a commit, from the marks' own draws."""
+    rng = bench.mark_rng
+    if commit is None:
+        return None
+    return replace(commit, ers_max=rng.choice((0, 0, rng.randint(1, 2 * commit.t))))
+
+
+def with_marks(bench, stim):
+    """Random burst marks on a beat, some of them marker errors."""
+    rng = bench.mark_rng
+    width = bench.width
+    stim.commit = with_ers_max(bench, stim.commit)
+    burst_open = bench.model.tracker.open
+    if rng.random() < (0.05 if burst_open else 0.15):
+        stim.start = rng.randint(width, 63) if rng.random() < 0.05 else rng.randrange(width)
+    if rng.random() < (0.25 if burst_open else 0.05):
+        stim.end = rng.randint(width, 63) if rng.random() < 0.05 else rng.randrange(width)
+    return stim
+
+
 def random_stim(bench):
     rng = bench.rng
     width = bench.width
@@ -615,7 +726,7 @@ def random_stim(bench):
         commit = Profile(n=rng.randint(11 * width, bench.n_max), tag=rng.getrandbits(8),
                          t=rng.randint(1, 16), hbank=rng.choice((0, 0, 0, 1)))
     if rng.random() < 0.1:
-        return idle(commit)
+        return idle(with_ers_max(bench, commit))
     remaining = bench.model.remaining()
     idx = None
     if remaining is None:
@@ -632,7 +743,7 @@ def random_stim(bench):
             idx = rng.choice((0, idx))
         elif rng.random() < 0.03:
             idx = rng.randint(width, 63)
-    return beat(idx, kind, commit)
+    return with_marks(bench, beat(idx, kind, commit))
 
 
 @cocotb.test()
@@ -649,6 +760,9 @@ async def random_stream(dut):
     rows = [bench.outputs[edge] for edge in bench.outputs if edge >= bench.first_edge]
     for name in ("sop", "rej", "eop", "abort"):
         assert sum(row[name] for row in rows) >= 5, f"too few {name} rows"
+    assert sum(row["mark_err"] for row in rows) >= 5
+    assert sum(any(row["ers"]) for row in rows) >= 20
+    assert bench.runs_checked >= 5
     assert any(row["abort"] and not row["valid"] for row in rows)
     assert any(row["eop"] and row["sop"] for row in rows)
 
@@ -845,7 +959,7 @@ def random_block_stim(bench):
         commit = Profile(n=n, tag=rng.getrandbits(8), t=rng.randint(1, 16),
                          hbank=rng.choice((0, 0, 1, 2)), ilv=rng.choice(bench.depths(n)))
     if rng.random() < 0.08:
-        return idle(commit)
+        return idle(with_ers_max(bench, commit))
     remaining = bench.model.remaining()
     idx = None
     if remaining is None:
@@ -862,7 +976,7 @@ def random_block_stim(bench):
             idx = rng.choice((0, 0, 0, idx))
         elif rng.random() < 0.02:
             idx = rng.randint(width, 63)
-    return beat(idx, kind, commit)
+    return with_marks(bench, beat(idx, kind, commit))
 
 
 @cocotb.test()
@@ -879,11 +993,14 @@ async def random_blocks(dut):
     await bench.drain()
     rows = [bench.outputs[edge] for edge in bench.outputs if edge >= bench.first_edge]
     ends = [row for row in rows if row["eop"]]
-    depths = {(row["eop_prof"] >> 39) for row in ends if row["eop_kind"] == KIND_PAYLOAD}
+    depths = {(row["eop_prof"] >> 39) & 3 for row in ends if row["eop_kind"] == KIND_PAYLOAD}
     assert depths == {0, 1, 2}, depths
     assert sum(row["eop_kind"] == KIND_HEADER for row in ends) >= 3
     assert any(row["eop"] and row["sop"] and row["eop_prof"] != row["sop_prof"] for row in rows)
     assert sum(row["abort"] for row in rows) >= 3
+    assert sum(row["mark_err"] for row in rows) >= 5
+    assert sum(any(row["ers"]) for row in rows) >= 20
+    assert bench.runs_checked >= 20
 
 
 @cocotb.test()
@@ -930,10 +1047,288 @@ async def header_bank_hold(dut):
     await bench.drain()
 
 
+def place_mark(stims, which, position, width):
+    """A start or end mark at a symbol position counted over the beats of stims."""
+    taken = [stim for stim in stims if stim.valid]
+    stim = taken[position // width]
+    assert getattr(stim, which) is None, f"beat {position // width} already has a {which} mark"
+    setattr(stim, which, position % width)
+
+
+def lanes(width, *spans):
+    """Mark bits of a beat with lanes first to last of each span set."""
+    bits = [0] * width
+    for first, last in spans:
+        bits[first:last + 1] = [1] * (last + 1 - first)
+    return bits
+
+
+def sym_conf(out, lane, m):
+    return (out["bitconf"] >> (2 * m * lane)) & ((1 << (2 * m)) - 1)
+
+
+# marks of eleven beats by the order rules, with the mark bits and marker error of each
+ORDER_CASES = [
+    (dict(start=5), lambda w: lanes(w, (5, w - 1)), 0),
+    (dict(start=3), lambda w: lanes(w, (0, w - 1)), 1),
+    (dict(end=4, start=2), lambda w: lanes(w, (0, 4)), 1),
+    (dict(end=7), lambda w: lanes(w), 1),
+    (dict(start=10, end=3), lambda w: lanes(w, (10, w - 1)), 1),
+    (dict(end=6, start=9), lambda w: lanes(w, (0, 6), (9, w - 1)), 0),
+    (dict(end=9), lambda w: lanes(w, (0, 9)), 0),
+    (dict(start=2, end=2), lambda w: lanes(w, (2, 2)), 0),
+    (dict(start=63, end=None), lambda w: lanes(w), 1),
+    (dict(start=0, end=None), lambda w: lanes(w, (0, w - 1)), 0),
+    (dict(end=None), lambda w: lanes(w, (0, w - 1)), 0),
+]
+
+
+def order_stims(width, first_idx=0, commit=None):
+    stims = []
+    for index, (fields, _, _) in enumerate(ORDER_CASES):
+        fields = dict(fields)
+        if index == 8:
+            fields.update(start=width + 3, end=width)
+        stims.append(beat(first_idx if index == 0 else None, commit=commit if index == 0 else None,
+                          **fields))
+    return stims
+
+
+@cocotb.test()
+async def burst_orders(dut):
+    """Marks of one beat taken by the order rules, every ignored mark a marker error."""
+    bench = Bench(dut, seed=31)
+    width = bench.width
+    prof = bench.profile(0x31, ers_max=4)
+    await bench.start(prof)
+
+    edges = await bench.run(order_stims(width))
+    await bench.drain()
+    for edge, (_, bits, error) in zip(edges, ORDER_CASES):
+        out = bench.out_for(edge)
+        assert out["mark_err"] == error, f"edge {edge}: marker error {out['mark_err']}"
+        assert out["ers"] == bits(width), f"edge {edge}: erasure bits {out['ers']}"
+    ilv, sets = bench.runs_for(edges[-1])
+    assert ilv == 0 and sets[0]["ers"]["rho"] == min(sum(sum(bits(width)) for _, bits, _ in
+                                                         ORDER_CASES), RHO_SAT)
+    assert sets[0]["run_cnt"] == ERS_RUNS + 1
+
+
+@cocotb.test()
+async def burst_without_erasures(dut):
+    """Under ers_max 0 the burst state and marker errors are kept and no symbol is marked."""
+    bench = Bench(dut, seed=32)
+    width = bench.width
+    plain = bench.profile(0x32)
+    limited = bench.profile(0x33, ers_max=3)
+    await bench.start(plain)
+
+    # the burst opened in the last beat stays open into a block that takes erasures
+    edges = await bench.run(order_stims(width) + [beat(0, commit=limited, end=3)] + beats(10))
+    await bench.drain()
+    for edge, (_, _, error) in zip(edges, ORDER_CASES):
+        out = bench.out_for(edge)
+        assert out["mark_err"] == error and not any(out["ers"])
+    _, sets = bench.runs_for(edges[10])
+    assert sets[0]["ers"]["rho"] == 0 and sets[0]["run_cnt"] == 0
+    follow = bench.out_for(edges[11])
+    assert not follow["mark_err"] and follow["ers"] == lanes(width, (0, 3))
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"] == {"rho": 4, "runs": [{"start": 0, "len": 4}] +
+                              [{"start": 0, "len": 0}] * (ERS_RUNS - 1)}
+
+
+@cocotb.test()
+async def burst_split_beats(dut):
+    """Bursts across split beats, idle cycles and block boundaries, each side by its own profile."""
+    bench = Bench(dut, seed=33)
+    width = bench.width
+    first = bench.profile(0x41, extra=5, ers_max=6)
+    second = bench.profile(0x42, extra=3, ilv=1)
+    third = bench.profile(0x43, extra=1, ilv=2, ers_max=10)
+    fourth = bench.profile(0x44, extra=2, ers_max=2)
+    last = bench.profile(0x45, ers_max=3)
+    await bench.start(bench.profile(0x40))
+
+    blocks = [(prof.n << prof.ilv, prof) for prof in (first, second, third, fourth)]
+    stims, spans = chain(width, blocks, start=3)
+    origins = [3]
+    for length, _ in blocks:
+        origins.append(origins[-1] + length)
+    # first to second, second to third, third to fourth, fourth to the block after the idles
+    place_mark(stims, "start", origins[1] - 4, width)
+    place_mark(stims, "end", origins[1] + 5, width)
+    place_mark(stims, "start", origins[2] - 3, width)
+    place_mark(stims, "end", origins[2] + 5, width)
+    place_mark(stims, "start", origins[3] - 2, width)
+    place_mark(stims, "end", origins[3] + 1, width)
+    place_mark(stims, "start", origins[4] - 1, width)
+
+    # idle cycles inside the third block's opening burst and after the fourth block
+    cut = spans[2][0] + 1
+    stims[cut:cut] = idles(3)
+    later, [(_, last_end, _)] = chain(width, [(last.n, last)], 0)
+    later[0].end = 2
+    edges = await bench.run(stims + idles(5) + later)
+    await bench.drain()
+    beat_edges = [edge for edge, stim in zip(edges, stims + idles(5) + later) if stim.valid]
+
+    to_second = bench.out_for(beat_edges[spans[0][1]])
+    assert to_second["eop"] and to_second["sop"]
+    assert to_second["ers"][to_second["eop_idx"]] and not any(to_second["ers"][to_second["sop_idx"]:])
+    to_third = bench.out_for(beat_edges[spans[1][1]])
+    assert to_third["eop"] and to_third["sop"]
+    assert not any(to_third["ers"][:to_third["sop_idx"]]) and to_third["ers"][to_third["sop_idx"]]
+    to_fourth = bench.out_for(beat_edges[spans[2][1]])
+    assert to_fourth["ers"][to_fourth["eop_idx"]] and to_fourth["ers"][to_fourth["sop_idx"]]
+
+    # the third block's codewords hold line symbols 0 to 5 and the last two
+    ilv, sets = bench.runs_for(beat_edges[spans[2][1]])
+    assert ilv == 2
+    assert [item["ers"]["rho"] for item in sets] == [2, 2, 2, 2]
+    assert [item["run_cnt"] for item in sets] == [1, 1, 2, 2]
+    _, sets = bench.runs_for(beat_edges[spans[1][1]])
+    assert [item["ers"]["rho"] for item in sets] == [0, 0, 0, 0]
+    after_idles = bench.out_for(beat_edges[len([s for s in stims if s.valid])])
+    assert after_idles["sop"] and after_idles["ers"] == lanes(width, (0, 2))
+    assert last_end == len(later) - 1
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"]["rho"] == 3 and sets[0]["ers"]["runs"][0] == {"start": 0, "len": 3}
+
+
+@cocotb.test()
+async def burst_across_aborts(dut):
+    """A burst stays open across an aborted block, a rejected strobe and symbols outside blocks."""
+    bench = Bench(dut, seed=34)
+    width = bench.width
+    prof = bench.profile(0x51, ers_max=8)
+    two = bench.profile(0x52, ers_max=5, ilv=1)
+    await bench.start(prof)
+
+    edges = await bench.run(
+        [beat(0)] + beats(1) + [beat(start=3)] + beats(2) + [beat(7, commit=two)] + beats(2) +
+        [beat(width + 2)] + beats(3) + idles(9) + [beat(0, commit=prof)] + [beat(end=4)] + beats(9))
+    await bench.drain()
+    cut = bench.out_for(edges[5])
+    assert cut["abort"] and cut["sop"] and cut["ers"] == [1] * width
+    rejected = bench.out_for(edges[8])
+    assert rejected["abort"] and rejected["rej"] and rejected["ers"] == [1] * width
+    for edge in edges[9:12]:
+        assert not any(bench.out_for(edge)["ers"]) and not bench.out_for(edge)["mark_err"]
+    opened = bench.out_for(edges[21])
+    assert opened["sop"] and opened["ers"] == [1] * width
+    assert bench.out_for(edges[22])["ers"] == lanes(width, (0, 4))
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"]["rho"] == min(width + 5, RHO_SAT) and sets[0]["run_cnt"] == 1
+    assert sum(bench.outputs[edge]["ers_valid"] for edge in bench.outputs) == 1
+
+
+@cocotb.test()
+async def burst_reset(dut):
+    """rst_n closes an open burst, so an end mark in the first beat after it is a marker error."""
+    bench = Bench(dut, seed=35)
+    width = bench.width
+    prof = bench.profile(0x61, ers_max=4)
+    await bench.start(prof)
+    edges = await bench.run([beat(0, start=2)] + beats(3))
+    assert bench.out_for(edges[0])["ers"] == lanes(width, (2, width - 1))
+
+    await bench.reset(prof)
+    held = beat(0, end=5)
+    edges = await bench.run([held] * 3 + beats(10))
+    await bench.drain()
+    first = bench.out_for(edges[2])
+    assert first["valid"] and first["mark_err"] and not any(first["ers"])
+    _, sets = bench.runs_for(edges[-1])
+    assert sets[0]["ers"]["rho"] == 0
+
+
+@cocotb.test()
+async def header_marks(dut):
+    """Marked header symbols take confidence 0 under ers_max above zero, and never erasures."""
+    bench = Bench(dut, seed=36)
+    width = bench.width
+    m = bench.m
+    bench.hbank_valid = 0b01
+    syms = min(63, 2 * width + 3)
+    tail = syms % width
+    bench.model.hbank_syms = (syms, 7)
+    header_beats = (syms + width - 1) // width
+    marked = bench.profile(0x71, hbank=1, ers_max=5)
+    plain = bench.profile(0x72, hbank=1)
+    await bench.start(marked)
+
+    def header_stims(commit=None):
+        # marks on symbols 2 to 6 and on the last header symbol, that burst running past it
+        # into the payload block that opens in the header's last beat
+        return ([beat(0, kind=KIND_HEADER, start=2, end=6, commit=commit)] +
+                beats(header_beats - 2) + [beat(tail, start=tail - 1)] + [beat(end=3)] +
+                beats(10) + idles(14))
+
+    for prof in (marked, plain):
+        commit = None if prof is marked else plain
+        edges = await bench.run(header_stims(commit))
+        opening = bench.out_for(edges[0])
+        closing = bench.out_for(edges[header_beats - 1])
+        assert opening["sop_kind"] == KIND_HEADER and closing["eop_kind"] == KIND_HEADER
+        assert closing["sop"] and closing["sop_kind"] == KIND_PAYLOAD
+        assert not any(opening["ers"]) and not any(closing["ers"][:tail])
+        if prof.ers_max:
+            for lane in range(2, 7):
+                assert sym_conf(opening, lane, m) == 0
+            assert sym_conf(closing, tail - 1, m) == 0
+            assert closing["ers"][tail:] == [1] * (width - tail)
+        else:
+            assert not any(closing["ers"])
+    await bench.drain()
+
+
+@cocotb.test()
+async def runs_every_depth(dut):
+    """A line burst gives every codeword of a block one run, single symbols give one codeword many."""
+    bench = Bench(dut, seed=37)
+    width = bench.width
+    await bench.start(bench.profile(0x80))
+    for ilv in (0, 1, 2):
+        depth = 1 << ilv
+        prof = bench.profile(0x81 + ilv, extra=ilv, ilv=ilv, t=8, ers_max=16)
+        # 2t symbols of each codeword from its symbol 3
+        stims, [(_, last, _)] = chain(width, [(prof.n << ilv, prof)], 5)
+        place_mark(stims, "start", 5 + 3 * depth, width)
+        place_mark(stims, "end", 5 + 3 * depth + 16 * depth - 1, width)
+        edges = await bench.run(stims + idles(2))
+        # six single symbols of codeword 0, a beat or more apart
+        more, [(_, more_last, _)] = chain(width, [(prof.n << ilv, None)], 1)
+        for index in range(1, 7):
+            place_mark(more, "start", 1 + index * depth * width, width)
+            place_mark(more, "end", 1 + index * depth * width, width)
+        more_edges = await bench.run(more + idles(2))
+        await bench.drain()
+
+        got_ilv, sets = bench.runs_for(edges[last])
+        assert got_ilv == ilv
+        for slot in range(depth):
+            assert sets[slot]["run_cnt"] == 1
+            assert sets[slot]["ers"]["runs"][0] == {"start": 3, "len": 16}
+            assert sets[slot]["ers"]["rho"] == 16
+        got_ilv, sets = bench.runs_for(more_edges[more_last])
+        assert got_ilv == ilv and sets[0]["run_cnt"] == ERS_RUNS + 1 and sets[0]["ers"]["rho"] == 6
+        assert [run["start"] for run in sets[0]["ers"]["runs"]] == [
+            index * width for index in range(1, ERS_RUNS + 1)]
+        assert all(sets[slot]["ers"]["rho"] == 0 for slot in range(1, depth))
+        assert [sets[slot]["entry"] for slot in range(depth)] == [
+            (sets[0]["entry"] + slot) % QUEUE_DEPTH for slot in range(depth)]
+
+
 BUILDS = {
     "large": dict(GF_M=10, BEAT_SYMS=48, N_MAX=1023),
     "small": dict(GF_M=8, BEAT_SYMS=16, N_MAX=255),
+    "reduced": dict(GF_M=8, BEAT_SYMS=4, N_MAX=63),
 }
+
+# the other tests place strobes and marks for beats of 16 symbols or more
+REDUCED_CASES = ["latency_and_confidence", "random_stream", "blocks_any_lane", "random_blocks",
+                 "runs_every_depth", "header_under_depth", "header_bank_hold"]
 
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
@@ -943,7 +1338,11 @@ def test_rx_front(build):
     sources = [
         runner.rtl("rtl/pkg/crs_pkg.sv"),
         runner.rtl("rtl/pkg/crs_gf_pkg.sv"),
+        runner.rtl("rtl/rx/crs_rx_marks.sv"),
+        runner.rtl("rtl/rx/crs_rx_runs.sv"),
         runner.rtl("rtl/rx/crs_rx_front.sv"),
+        runner.rtl("rtl/chk/crs_rx_marks_chk.sv"),
+        runner.rtl("rtl/chk/crs_rx_runs_chk.sv"),
         runner.rtl("rtl/chk/crs_rx_front_chk.sv"),
     ]
     runner.run(
@@ -955,5 +1354,6 @@ def test_rx_front(build):
         build_name=str(root / "build" / "front" / build),
         public="ports",
         parameters=params,
+        testcase=REDUCED_CASES if build == "reduced" else None,
         extra_env={"CRS_N_MAX": str(params["N_MAX"])},
     )
