@@ -10,7 +10,7 @@ from crs_model.profile import interleave
 from crs_model.regs import IRQ_MARKER
 
 from tb import apb as regs
-from tb.fields import rx_out_user, slot_ers
+from tb.fields import slot_ers
 from tb.plan import Plan
 from tb.traffic import finish, seed_for, settle_and_read, setup
 from top_header import HeaderPlan, program_bank
