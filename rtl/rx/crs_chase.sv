@@ -16,12 +16,14 @@ module crs_chase
     input logic clk,
     input logic rst_n,
 
-    input logic                              syn_chase_valid_q,
-    input logic          [PAR-1:0][GF_M-1:0] syn_chase_syn_q,
-    input crs_hard_ctx_t                     syn_chase_ctx_q,
+    input logic                             ers_chase_valid_q,
+    input logic         [PAR-1:0][GF_M-1:0] ers_chase_forney_q,
+    input logic         [  PAR:0][GF_M-1:0] ers_chase_gamma_q,
+    input crs_ers_ctx_t                     ers_chase_ctx_q,
 
     input logic                   lrs_chase_valid_q,
     input crs_lrs_t [ETA_MAX-1:0] lrs_chase_list_q,
+    input crs_lrs_t [ETA_MAX-1:0] lrs_chase_clean_q,
     input logic     [ QIDX_W-1:0] lrs_chase_entry_q,
 
     input logic                   chien_chase_valid_q,
@@ -74,34 +76,39 @@ module crs_chase
 
   typedef logic [GF_M-1:0] sym_t;
   typedef sym_t [PAR-1:0] syn_t;
+  typedef sym_t [PAR:0] gamma_t;
   typedef syn_t [ETA_MAX-1:0] contrib_t;
 
   typedef struct packed {
-    crs_hard_ctx_t ctx;
-    syn_t          syn;
+    crs_ers_ctx_t ctx;
+    gamma_t       gamma;
+    syn_t         syn;
   } syn_entry_t;
 
   typedef struct packed {
     logic [QIDX_W-1:0]      entry;
+    crs_lrs_t [ETA_MAX-1:0] clean;
     crs_lrs_t [ETA_MAX-1:0] list;
   } lrs_entry_t;
 
-  // syndromes and lists wait for their hard result
-  logic                        syn_fifo_push;
-  logic                        lrs_fifo_push;
-  logic                        fifo_pop;
-  logic       [  FifoPtrW-1:0] syn_wr_ptr_q;
-  logic       [  FifoPtrW-1:0] lrs_wr_ptr_q;
-  logic       [  FifoPtrW-1:0] rd_ptr_q;
-  logic       [FifoCountW-1:0] syn_count_q;
-  logic       [FifoCountW-1:0] lrs_count_q;
-  syn_entry_t                  syn_head;
+  // Forney syndromes and lists wait for their hard result
+  logic                           syn_fifo_push;
+  logic                           lrs_fifo_push;
+  logic                           fifo_pop;
+  logic          [  FifoPtrW-1:0] syn_wr_ptr_q;
+  logic          [  FifoPtrW-1:0] lrs_wr_ptr_q;
+  logic          [  FifoPtrW-1:0] rd_ptr_q;
+  logic          [FifoCountW-1:0] syn_count_q;
+  logic          [FifoCountW-1:0] lrs_count_q;
+  syn_entry_t                     syn_head;
   // verilator lint_off UNUSEDSIGNAL
   // the entry is compared by the bound checker only
-  lrs_entry_t                  lrs_head;
+  lrs_entry_t                     lrs_head;
   // verilator lint_on UNUSEDSIGNAL
+  crs_hard_ctx_t                  head_ctx;
+  crs_lrs_t      [   ETA_MAX-1:0] head_list;
 
-  assign syn_fifo_push = syn_chase_valid_q;
+  assign syn_fifo_push = ers_chase_valid_q;
   assign lrs_fifo_push = lrs_chase_valid_q;
   assign fifo_pop = chien_chase_valid_q;
 
@@ -134,7 +141,7 @@ module crs_chase
       .clk    (clk),
       .wr_en  (syn_fifo_push),
       .wr_addr(syn_wr_ptr_q),
-      .wr_data({syn_chase_ctx_q, syn_chase_syn_q}),
+      .wr_data({ers_chase_ctx_q, ers_chase_gamma_q, ers_chase_forney_q}),
       .rd_en  (fifo_pop),
       .rd_addr(rd_ptr_q),
       .rd_data(syn_head)
@@ -147,11 +154,15 @@ module crs_chase
       .clk    (clk),
       .wr_en  (lrs_fifo_push),
       .wr_addr(lrs_wr_ptr_q),
-      .wr_data({lrs_chase_entry_q, lrs_chase_list_q}),
+      .wr_data({lrs_chase_entry_q, lrs_chase_clean_q, lrs_chase_list_q}),
       .rd_en  (fifo_pop),
       .rd_addr(rd_ptr_q),
       .rd_data(lrs_head)
   );
+
+  // a codeword that uses its erasures never flips a marked symbol
+  assign head_ctx  = syn_head.ctx.hard;
+  assign head_list = syn_head.ctx.flags.used ? lrs_head.clean : lrs_head.list;
 
   // hard result: claim every eligible failure, start a context when one is free
   logic              hard_valid_s1;
@@ -173,8 +184,8 @@ module crs_chase
   logic              win_done;
 
   assign busy = alloc_cnt_q - done_cnt_q;
-  assign eligible_s1 = hard_valid_s1 && hard_fail_s1 && syn_head.ctx.prof.soft_en &&
-      (syn_head.ctx.prof.eta != '0);
+  assign eligible_s1 = hard_valid_s1 && hard_fail_s1 && head_ctx.prof.soft_en &&
+      (head_ctx.prof.eta != '0);
   assign alloc = eligible_s1 && (busy != CntW'(CONTEXTS));
   assign drop = eligible_s1 && (busy == CntW'(CONTEXTS));
 
@@ -214,30 +225,36 @@ module crs_chase
   assign pre_slot   = pre_cnt_q[CtxW-1:0];
   assign fill_slot  = fill_cnt_q[CtxW-1:0];
 
-  crs_profile_t [CONTEXTS-1:0]                          ctx_prof_q;
-  logic         [CONTEXTS-1:0][ QIDX_W-1:0]             ctx_entry_q;
-  logic         [CONTEXTS-1:0][  ROW_W-1:0]             ctx_start_row_q;
-  logic         [CONTEXTS-1:0][ SLOT_W-1:0]             ctx_codeword_q;
-  logic         [CONTEXTS-1:0][ETA_MAX-1:0][   N_W-1:0] ctx_offset_q;
-  sym_t         [CONTEXTS-1:0][ETA_MAX-1:0]             ctx_delta_q;
-  logic         [CONTEXTS-1:0][ETA_MAX-1:0][CONF_W-1:0] ctx_conf_q;
-  logic         [CONTEXTS-1:0][ETA_MAX-1:0][ BaseW-1:0] ctx_pos;
-  logic         [CONTEXTS-1:0][  WordW-1:0]             ctx_words_q;
-  logic         [CONTEXTS-1:0][  IDX_W-1:0]             ctx_last_lane_q;
-  logic         [CONTEXTS-1:0]                          ctx_stored_q;
-  logic         [CONTEXTS-1:0]                          ctx_ok_q;
-  logic         [CONTEXTS-1:0][ETA_MAX-1:0]             ctx_pattern_q;
-  syn_t         [CONTEXTS-1:0]                          ctx_syn_q;
-  contrib_t     [CONTEXTS-1:0]                          ctx_contrib_q;
-  logic         [CONTEXTS-1:0][    T_W-1:0]             ctx_t;
-  logic         [CONTEXTS-1:0][  ETA_W-1:0]             ctx_eta;
-  logic         [CONTEXTS-1:0][  ILV_W-1:0]             ctx_ilv;
+  crs_profile_t [CONTEXTS-1:0]                            ctx_prof_q;
+  logic         [CONTEXTS-1:0][   QIDX_W-1:0]             ctx_entry_q;
+  logic         [CONTEXTS-1:0][    ROW_W-1:0]             ctx_start_row_q;
+  logic         [CONTEXTS-1:0][   SLOT_W-1:0]             ctx_codeword_q;
+  logic         [CONTEXTS-1:0][  ETA_MAX-1:0][   N_W-1:0] ctx_offset_q;
+  sym_t         [CONTEXTS-1:0][  ETA_MAX-1:0]             ctx_delta_q;
+  logic         [CONTEXTS-1:0][  ETA_MAX-1:0][CONF_W-1:0] ctx_conf_q;
+  logic         [CONTEXTS-1:0][  ETA_MAX-1:0][ BaseW-1:0] ctx_pos;
+  logic         [CONTEXTS-1:0][    WordW-1:0]             ctx_words_q;
+  logic         [CONTEXTS-1:0][    IDX_W-1:0]             ctx_last_lane_q;
+  logic         [CONTEXTS-1:0]                            ctx_stored_q;
+  logic         [CONTEXTS-1:0]                            ctx_ok_q;
+  logic         [CONTEXTS-1:0][  ETA_MAX-1:0]             ctx_pattern_q;
+  syn_t         [CONTEXTS-1:0]                            ctx_syn_q;
+  gamma_t       [CONTEXTS-1:0]                            ctx_gamma_q;
+  crs_ers_ctx_t [CONTEXTS-1:0]                            ctx_ers_q;
+  logic         [CONTEXTS-1:0][ERS_CNT_W-1:0]             ctx_rho;
+  crs_ers_run_t [CONTEXTS-1:0][ ERS_RUNS-1:0]             ctx_runs;
+  contrib_t     [CONTEXTS-1:0]                            ctx_contrib_q;
+  logic         [CONTEXTS-1:0][      T_W-1:0]             ctx_t;
+  logic         [CONTEXTS-1:0][    ETA_W-1:0]             ctx_eta;
+  logic         [CONTEXTS-1:0][    ILV_W-1:0]             ctx_ilv;
 
   always_comb begin
     for (int unsigned slot = 0; slot < CONTEXTS; slot++) begin
-      ctx_t[slot]   = ctx_prof_q[slot].t;
+      ctx_t[slot] = ctx_prof_q[slot].t;
       ctx_eta[slot] = ctx_prof_q[slot].eta;
       ctx_ilv[slot] = ctx_prof_q[slot].ilv;
+      ctx_rho[slot] = ctx_ers_q[slot].ers.rho;
+      ctx_runs[slot] = ctx_ers_q[slot].ers.runs;
       for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
         ctx_pos[slot][lrs] = BaseW'(ctx_offset_q[slot][lrs]);
       end
@@ -246,14 +263,15 @@ module crs_chase
 
   always_ff @(posedge clk) begin
     if (alloc) begin
-      ctx_prof_q[alloc_slot]      <= syn_head.ctx.prof;
+      ctx_prof_q[alloc_slot]      <= head_ctx.prof;
       ctx_entry_q[alloc_slot]     <= hard_entry_s1;
-      ctx_start_row_q[alloc_slot] <= syn_head.ctx.start_row;
-      ctx_codeword_q[alloc_slot]  <= syn_head.ctx.slot;
+      ctx_start_row_q[alloc_slot] <= head_ctx.start_row;
+      ctx_codeword_q[alloc_slot]  <= head_ctx.slot;
+      ctx_ers_q[alloc_slot]       <= syn_head.ctx;
       for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
-        ctx_offset_q[alloc_slot][lrs] <= lrs_head.list[lrs].offset;
-        ctx_delta_q[alloc_slot][lrs]  <= GF_M'(lrs_head.list[lrs].hard ^ lrs_head.list[lrs].second);
-        ctx_conf_q[alloc_slot][lrs]   <= lrs_head.list[lrs].conf;
+        ctx_offset_q[alloc_slot][lrs] <= head_list[lrs].offset;
+        ctx_delta_q[alloc_slot][lrs]  <= GF_M'(head_list[lrs].hard ^ head_list[lrs].second);
+        ctx_conf_q[alloc_slot][lrs]   <= head_list[lrs].conf;
       end
     end
   end
@@ -297,10 +315,9 @@ module crs_chase
   logic [    CntW-1:0] fill_count_q;
   logic                reader_busy;
 
-  assign block_end_s1 = hard_valid_s1 &&
-      (syn_head.ctx.slot == ~(SLOT_W'('1) << syn_head.ctx.prof.ilv));
+  assign block_end_s1 = hard_valid_s1 && (head_ctx.slot == ~(SLOT_W'('1) << head_ctx.prof.ilv));
   assign fill_pending = closed_cnt_q - fill_cnt_q;
-  assign fill_start = !fill_busy_q && !reader_busy && (fill_pending != '0);
+  assign fill_start   = !fill_busy_q && !reader_busy && (fill_pending != '0);
 
   always_comb begin
     logic run;
@@ -423,14 +440,18 @@ module crs_chase
       .out_row_base_q   (pass_row_base)
   );
 
-  // flip contributions, started as soon as a context is allocated
-  logic                   pre_busy_q;
-  logic                   pre_start;
-  logic                   pre_col_valid;
-  logic [$clog2(PAR)-1:0] pre_col;
-  sym_t                   pre_syn;
-  sym_t [    ETA_MAX-1:0] pre_contrib;
-  logic                   pre_done;
+  // scaled Forney syndromes, erasure locator and flip contributions, from the allocation on
+  localparam int unsigned PreColW = $clog2(PAR + 1);
+  localparam int unsigned SynColW = $clog2(PAR);
+
+  logic               pre_busy_q;
+  logic               pre_start;
+  logic               pre_col_valid;
+  logic [PreColW-1:0] pre_col;
+  sym_t               pre_syn;
+  sym_t               pre_gamma;
+  sym_t [ETA_MAX-1:0] pre_contrib;
+  logic               pre_done;
 
   assign pre_start = !pre_busy_q && (pre_cnt_q != alloc_cnt_q);
 
@@ -460,22 +481,28 @@ module crs_chase
       .in_offset      (ctx_offset_q[pre_slot]),
       .in_delta       (ctx_delta_q[pre_slot]),
       .in_syn         (ctx_syn_q[pre_slot]),
+      .in_gamma       (ctx_gamma_q[pre_slot]),
       .out_col_valid_q(pre_col_valid),
       .out_col_q      (pre_col),
       .out_syn_q      (pre_syn),
+      .out_gamma_q    (pre_gamma),
       .out_contrib_q  (pre_contrib),
       .out_done_q     (pre_done)
   );
 
-  // scaled syndromes: the raw ones at allocation, replaced column by column
+  // T and Gamma as they come at allocation, replaced column by column by T' and Gamma'
   always_ff @(posedge clk) begin
     if (alloc) begin
-      ctx_syn_q[alloc_slot] <= syn_head.syn;
+      ctx_syn_q[alloc_slot]   <= syn_head.syn;
+      ctx_gamma_q[alloc_slot] <= syn_head.gamma;
     end
     if (pre_col_valid) begin
-      ctx_syn_q[pre_slot][pre_col] <= pre_syn;
-      for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
-        ctx_contrib_q[pre_slot][lrs][pre_col] <= pre_contrib[lrs];
+      ctx_gamma_q[pre_slot][pre_col] <= pre_gamma;
+      if (pre_col < PreColW'(PAR)) begin
+        ctx_syn_q[pre_slot][SynColW'(pre_col)] <= pre_syn;
+        for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+          ctx_contrib_q[pre_slot][lrs][SynColW'(pre_col)] <= pre_contrib[lrs];
+        end
       end
     end
   end
@@ -503,6 +530,8 @@ module crs_chase
       .in_issue_syn      (ctx_syn_q[issue_slot]),
       .in_issue_contrib  (ctx_contrib_q[issue_slot]),
       .in_ctx_t          (ctx_t),
+      .in_ctx_rho        (ctx_rho),
+      .in_ctx_runs       (ctx_runs),
       .in_ctx_eta        (ctx_eta),
       .in_ctx_pos        (ctx_pos),
       .in_ctx_conf       (ctx_conf_q),
@@ -563,7 +592,11 @@ module crs_chase
       .in_rows          (ctx_words_q[front_slot]),
       .in_pos           (ctx_pos[front_slot]),
       .in_delta         (ctx_delta_q[front_slot]),
+      .in_gamma         (ctx_gamma_q[front_slot]),
+      .in_ers           (ctx_ers_q[front_slot]),
       .in_ctx_syn       (ctx_syn_q),
+      .in_ctx_gamma     (ctx_gamma_q),
+      .in_ctx_ers       (ctx_ers_q),
       .in_ctx_t         (ctx_t),
       .in_ctx_prof      (ctx_prof_q),
       .in_ctx_entry     (ctx_entry_q),

@@ -13,23 +13,26 @@ module crs_chase_lane
     input logic clk,
     input logic rst_n,
 
-    input logic                         in_load,
-    input logic [  T_LIMIT:0][GF_M-1:0] in_lambda,
-    input logic [    T_W-1:0]           in_len,
-    input logic [    T_W-1:0]           in_t,
-    input logic                         in_active,
-    input logic [  FlipW-1:0]           in_flip_score,
-    input logic [ETA_MAX-1:0]           in_pattern,
+    input logic                           in_load,
+    input logic [    T_LIMIT:0][GF_M-1:0] in_lambda,
+    input logic [      T_W-1:0]           in_len,
+    input logic [      T_W-1:0]           in_t,
+    input logic [ERS_CNT_W-1:0]           in_rho,
+    input logic                           in_active,
+    input logic [    FlipW-1:0]           in_flip_score,
+    input logic [  ETA_MAX-1:0]           in_pattern,
 
     input logic                                in_row_valid,
     input logic                                in_row_first,
     input logic                                in_row_last,
     input logic [BEAT_SYMS-1:0]                in_row_mask,
     input logic [  ETA_MAX-1:0][BEAT_SYMS-1:0] in_row_flip,
+    input logic [BEAT_SYMS-1:0]                in_row_ers,
     input logic [BEAT_SYMS-1:0][   CONF_W-1:0] in_conf_s1,
 
     output logic               out_valid_q,
     output logic               out_ok_q,
+    output logic               out_erased_q,
     output logic [SCORE_W-1:0] out_score_q
 );
 
@@ -42,18 +45,20 @@ module crs_chase_lane
   localparam int unsigned RowConfW = $clog2(W * 3 + 1);
   localparam int unsigned CountW = 6;
   localparam int unsigned SumW = SCORE_W - 1;
+  localparam int unsigned RoomW = T_W + 2;
 
   typedef logic [GF_M-1:0] sym_t;
   typedef sym_t [T_LIMIT:0] poly_t;
   typedef sym_t [GF_M-1:0] cols_t;
 
   typedef struct packed {
-    logic [T_W-1:0]   deg;
-    logic             zero;
-    logic [T_W-1:0]   len;
-    logic [T_W-1:0]   t;
-    logic             active;
-    logic [FlipW-1:0] flip_score;
+    logic [T_W-1:0]       deg;
+    logic                 zero;
+    logic [T_W-1:0]       len;
+    logic [T_W-1:0]       t;
+    logic [ERS_CNT_W-1:0] rho;
+    logic                 active;
+    logic [FlipW-1:0]     flip_score;
   } attr_t;
 
   function automatic cols_t alpha_cols(input longint exponent);
@@ -100,6 +105,7 @@ module crs_chase_lane
         zero: 1'b1,
         len: in_len,
         t: in_t,
+        rho: in_rho,
         active: in_active,
         flip_score: in_flip_score
     };
@@ -165,6 +171,7 @@ module crs_chase_lane
   logic         last_s1;
   logic [W-1:0] hit_s1;
   logic [W-1:0] keep_s1;
+  logic         erased_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,8 +187,9 @@ module crs_chase_lane
 
   always_ff @(posedge clk) begin
     if (in_row_valid) begin
-      hit_s1  <= root & in_row_mask;
-      keep_s1 <= root & in_row_mask & ~flip;
+      hit_s1    <= root & in_row_mask;
+      keep_s1   <= root & in_row_mask & ~flip;
+      erased_s1 <= |(root & in_row_mask & in_row_ers);
     end
   end
 
@@ -205,6 +213,7 @@ module crs_chase_lane
   logic                              last_s2;
   logic [Groups-1:0][PartCountW-1:0] part_count_s2;
   logic [Groups-1:0][ PartConfW-1:0] part_conf_s2;
+  logic                              erased_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,6 +231,7 @@ module crs_chase_lane
     if (valid_s1) begin
       part_count_s2 <= part_count;
       part_conf_s2  <= part_conf;
+      erased_s2     <= erased_s1;
     end
   end
 
@@ -243,6 +253,7 @@ module crs_chase_lane
   logic                 last_s3;
   logic [RowCountW-1:0] row_count_s3;
   logic [ RowConfW-1:0] row_conf_s3;
+  logic                 erased_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,6 +271,7 @@ module crs_chase_lane
     if (valid_s2) begin
       row_count_s3 <= row_count;
       row_conf_s3  <= row_conf;
+      erased_s3    <= erased_s2;
     end
   end
 
@@ -268,8 +280,10 @@ module crs_chase_lane
   // sum past the score range can saturate without changing any decision.
   logic [CountW-1:0] count_q;
   logic [  SumW-1:0] sum_q;
+  logic              erased_q;
   logic [CountW-1:0] count_next;
   logic [  SumW-1:0] sum_next;
+  logic              erased_next;
 
   always_comb begin
     logic [CountW:0] count_add;
@@ -278,20 +292,26 @@ module crs_chase_lane
     sum_add = (SumW + 1)'(first_s3 ? '0 : sum_q) + (SumW + 1)'(row_conf_s3);
     count_next = count_add[CountW] ? '1 : count_add[CountW-1:0];
     sum_next = sum_add[SumW] ? '1 : sum_add[SumW-1:0];
+    erased_next = (!first_s3 && erased_q) || erased_s3;
   end
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      count_q <= count_next;
-      sum_q   <= sum_next;
+      count_q  <= count_next;
+      sum_q    <= sum_next;
+      erased_q <= erased_next;
     end
   end
 
-  // candidate check with the rules of the hard decoder
+  // candidate check with the rules of the hard decoder with erasures
   logic ok;
+  logic fits;
 
-  assign ok = attr_end_q.active && !attr_end_q.zero && (attr_end_q.len <= attr_end_q.t) &&
-      (attr_end_q.deg == attr_end_q.len) && (count_next == CountW'(attr_end_q.deg));
+  assign fits = (RoomW'({attr_end_q.deg, 1'b0}) + RoomW'(attr_end_q.rho)) <=
+      RoomW'({attr_end_q.t, 1'b0});
+  assign ok = attr_end_q.active && !attr_end_q.zero && fits &&
+      (attr_end_q.deg == attr_end_q.len) && (count_next == CountW'(attr_end_q.deg)) &&
+      !erased_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,8 +323,9 @@ module crs_chase_lane
 
   always_ff @(posedge clk) begin
     if (valid_s3 && last_s3) begin
-      out_ok_q    <= ok;
-      out_score_q <= SCORE_W'(sum_next) + SCORE_W'(attr_end_q.flip_score);
+      out_ok_q     <= ok;
+      out_erased_q <= attr_end_q.active && erased_next;
+      out_score_q  <= SCORE_W'(sum_next) + SCORE_W'(attr_end_q.flip_score);
     end
   end
 

@@ -23,11 +23,13 @@ module crs_chase_lanes
     input logic [ETA_MAX-1:0][PAR-1:0][GF_M-1:0] in_issue_contrib,
 
     // per-context profile and least-reliable symbols
-    input logic [CTXS-1:0][    T_W-1:0]             in_ctx_t,
-    input logic [CTXS-1:0][  ETA_W-1:0]             in_ctx_eta,
-    input logic [CTXS-1:0][ETA_MAX-1:0][ BaseW-1:0] in_ctx_pos,
-    input logic [CTXS-1:0][ETA_MAX-1:0][CONF_W-1:0] in_ctx_conf,
-    input logic [CTXS-1:0]                          in_ctx_stored,
+    input logic         [CTXS-1:0][      T_W-1:0]             in_ctx_t,
+    input logic         [CTXS-1:0][ERS_CNT_W-1:0]             in_ctx_rho,
+    input crs_ers_run_t [CTXS-1:0][ ERS_RUNS-1:0]             in_ctx_runs,
+    input logic         [CTXS-1:0][    ETA_W-1:0]             in_ctx_eta,
+    input logic         [CTXS-1:0][  ETA_MAX-1:0][ BaseW-1:0] in_ctx_pos,
+    input logic         [CTXS-1:0][  ETA_MAX-1:0][CONF_W-1:0] in_ctx_conf,
+    input logic         [CTXS-1:0]                            in_ctx_stored,
 
     // confidence rows
     output logic                        out_pass_req,
@@ -224,6 +226,7 @@ module crs_chase_lanes
         .in_valid    (issue),
         .in_syn      (test_syn),
         .in_t        (in_ctx_t[out_issue_slot]),
+        .in_rho      (in_ctx_rho[out_issue_slot]),
         .in_ctx      (1'b0),
         .out_valid_q (bm_valid[lane]),
         .out_lambda_q(bm_lambda_all),
@@ -275,6 +278,22 @@ module crs_chase_lanes
     end
   end
 
+  // erased positions in the row, in the codeword's own offsets
+  logic [W-1:0] row_ers;
+
+  always_comb begin
+    row_ers = '0;
+    for (int unsigned run = 0; run < ERS_RUNS; run++) begin
+      logic [BaseW-1:0] delta;
+      delta = in_row_base - BaseW'(in_ctx_runs[pass_tag_q.slot][run].start);
+      for (int unsigned lane = 0; lane < W; lane++) begin
+        if ((delta + BaseW'(lane)) < BaseW'(in_ctx_runs[pass_tag_q.slot][run].len)) begin
+          row_ers[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
   logic [W-1:0][CONF_W-1:0] conf_s1;
 
   always_ff @(posedge clk) begin
@@ -289,6 +308,10 @@ module crs_chase_lanes
   logic  [Lanes-1:0] lane_valid;
   // verilator lint_on UNUSEDSIGNAL
   cand_t [Lanes-1:0] lane_cand;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker only
+  logic  [Lanes-1:0] lane_erased;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar lane = LANES; lane < Lanes; lane++) begin : g_no_lane
     assign bm_valid[lane]  = 1'b0;
@@ -296,6 +319,7 @@ module crs_chase_lanes
     assign bm_len[lane]    = '0;
     assign lane_valid[lane] = 1'b0;
     assign lane_cand[lane]  = '0;
+    assign lane_erased[lane] = 1'b0;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -332,6 +356,7 @@ module crs_chase_lanes
         .in_lambda    (slot_lambda_q[head_ptr_q][lane]),
         .in_len       (slot_len_q[head_ptr_q][lane]),
         .in_t         (in_ctx_t[hold_tag.slot]),
+        .in_rho       (in_ctx_rho[hold_tag.slot]),
         .in_active    (active),
         .in_flip_score(flip_score),
         .in_pattern   (pattern[PatW-1:0]),
@@ -340,9 +365,11 @@ module crs_chase_lanes
         .in_row_last  (in_row_last),
         .in_row_mask  (in_row_mask),
         .in_row_flip  (row_flip),
+        .in_row_ers   (row_ers),
         .in_conf_s1   (conf_s1),
         .out_valid_q  (lane_valid[lane]),
         .out_ok_q     (ok),
+        .out_erased_q (lane_erased[lane]),
         .out_score_q  (score)
     );
 

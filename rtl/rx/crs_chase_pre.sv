@@ -7,7 +7,7 @@ module crs_chase_pre
     parameter  int unsigned FCR     = 1,
     parameter  int unsigned ETA_MAX = 5,
     parameter  int unsigned PAR     = PAR_MAX,
-    localparam int unsigned ColW    = $clog2(PAR)
+    localparam int unsigned ColW    = $clog2(PAR + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,15 +17,18 @@ module crs_chase_pre
     input logic [ETA_MAX-1:0][ N_W-1:0] in_offset,
     input logic [ETA_MAX-1:0][GF_M-1:0] in_delta,
     input logic [    PAR-1:0][GF_M-1:0] in_syn,
+    input logic [      PAR:0][GF_M-1:0] in_gamma,
 
     output logic                         out_col_valid_q,
     output logic [   ColW-1:0]           out_col_q,
     output logic [   GF_M-1:0]           out_syn_q,
+    output logic [   GF_M-1:0]           out_gamma_q,
     output logic [ETA_MAX-1:0][GF_M-1:0] out_contrib_q,
     output logic                         out_done_q
 );
 
   localparam int unsigned ExpW = N_W + 1;
+  localparam int unsigned SynW = $clog2(PAR);
   localparam int unsigned Sources = ETA_MAX + 1;
   localparam longint FcrScale = -longint'(FCR);
 
@@ -84,16 +87,14 @@ module crs_chase_pre
     // verilator lint_on PINCONNECTEMPTY
   end
 
-  // power chains, one column a cycle
-  logic               run_q;
-  logic [   ColW-1:0] col_q;
-  sym_t [Sources-1:0] chain_q;
-  sym_t [Sources-1:0] step_q;
-  logic               load;
-  logic               last_col;
+  // column cursor, PAR + 1 columns for the erasure locator
+  logic            run_q;
+  logic [ColW-1:0] col_q;
+  logic            load;
+  logic            last_col;
 
   assign load = step_valid[0];
-  assign last_col = run_q && (col_q == ColW'(PAR - 1));
+  assign last_col = run_q && (col_q == ColW'(PAR));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,37 +109,103 @@ module crs_chase_pre
     end
   end
 
+  // stage 1: beta^(FCR + i) and beta^i scale column i of T and Gamma
+  sym_t               beta_q;
+  sym_t               syn_chain_q;
+  sym_t               gamma_chain_q;
+  sym_t [ETA_MAX-1:0] flip_step_q;
+  sym_t [ETA_MAX-1:0] flip_first_q;
+  logic               valid_s1;
+  logic               last_s1;
+  logic [   ColW-1:0] col_s1;
+  sym_t               syn_s1;
+  sym_t               gamma_s1;
+
   always_ff @(posedge clk) begin
     if (load) begin
-      step_q     <= step_pow;
-      chain_q[0] <= first_pow[0];
+      beta_q        <= step_pow[0];
+      syn_chain_q   <= first_pow[0];
+      gamma_chain_q <= sym_t'(1);
       for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
-        chain_q[lrs+1] <= mul(in_delta[lrs], first_pow[lrs+1]);
+        flip_step_q[lrs]  <= step_pow[lrs+1];
+        flip_first_q[lrs] <= mul(in_delta[lrs], first_pow[lrs+1]);
       end
     end else if (run_q) begin
-      for (int unsigned source = 0; source < Sources; source++) begin
-        chain_q[source] <= mul(chain_q[source], step_q[source]);
-      end
+      syn_chain_q   <= mul(syn_chain_q, beta_q);
+      gamma_chain_q <= mul(gamma_chain_q, beta_q);
     end
   end
 
-  // scaled syndrome S_i alpha^(-(FCR + i)(n - 1)) and contributions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_col_valid_q <= 1'b0;
-      out_done_q      <= 1'b0;
+      valid_s1 <= 1'b0;
+      last_s1  <= 1'b0;
     end else begin
-      out_col_valid_q <= run_q;
-      out_done_q      <= last_col;
+      valid_s1 <= run_q;
+      last_s1  <= last_col;
     end
   end
 
   always_ff @(posedge clk) begin
     if (run_q) begin
-      out_col_q <= col_q;
-      out_syn_q <= mul(in_syn[col_q], chain_q[0]);
+      col_s1   <= col_q;
+      syn_s1   <= (col_q < ColW'(PAR)) ? mul(in_syn[SynW'(col_q)], syn_chain_q) : '0;
+      gamma_s1 <= mul(in_gamma[col_q], gamma_chain_q);
+    end
+  end
+
+  // stage 2: Q_i = alpha^-q Q_(i-1) + Gamma'_i for every flip
+  // A flip adds d z^-(FCR + i) to S'_i, so its share of T'_i is d z^-FCR Q_i with z = alpha^q.
+  sym_t [ETA_MAX-1:0] horner_q;
+  logic               valid_s2;
+  logic               last_s2;
+  logic [   ColW-1:0] col_s2;
+  sym_t               syn_s2;
+  sym_t               gamma_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      last_s2  <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+      last_s2  <= last_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      horner_q <= '0;
+    end else if (valid_s1) begin
       for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
-        out_contrib_q[lrs] <= chain_q[lrs+1];
+        horner_q[lrs] <= mul(horner_q[lrs], flip_step_q[lrs]) ^ gamma_s1;
+      end
+    end
+    if (valid_s1) begin
+      col_s2   <= col_s1;
+      syn_s2   <= syn_s1;
+      gamma_s2 <= gamma_s1;
+    end
+  end
+
+  // stage 3: contributions d z^-FCR Q_i
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_col_valid_q <= 1'b0;
+      out_done_q      <= 1'b0;
+    end else begin
+      out_col_valid_q <= valid_s2;
+      out_done_q      <= last_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      out_col_q   <= col_s2;
+      out_syn_q   <= syn_s2;
+      out_gamma_q <= gamma_s2;
+      for (int unsigned lrs = 0; lrs < ETA_MAX; lrs++) begin
+        out_contrib_q[lrs] <= mul(flip_first_q[lrs], horner_q[lrs]);
       end
     end
   end

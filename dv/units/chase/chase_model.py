@@ -1,7 +1,14 @@
 """Reference Chase decoding of payload codewords, written from the interface specification."""
 
+import sys
+from pathlib import Path
+
 import galois
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from crs_model import Build, Profile, RsCode  # noqa: E402
 
 
 class Field:
@@ -194,3 +201,65 @@ def chase(field, recv, second, conf, n, t, eta):
     assert not any(field.syndromes(final, n)[:2 * t]), "winner is not a codeword"
     net = [(j, recv[j] ^ final[j]) for j in range(n) if recv[j] != final[j]]
     return pattern, score, net
+
+
+class ErasureCodes:
+    """Codes of the transaction-level model, for decodes that use erasures."""
+
+    def __init__(self, m, poly, fcr, width, n_max, eta_max):
+        self.build = Build(m, width, n_max, eta_max, poly, fcr)
+        self.codes = {}
+
+    def code(self, n, t):
+        if (n, t) not in self.codes:
+            self.codes[n, t] = RsCode(self.build, Profile(n, n - 2 * t, t))
+        return self.codes[n, t]
+
+
+def chase_marked(code, recv, second, conf, lrs, erasures):
+    """Chase decode with the codeword's erasures, on a given least-reliable list.
+
+    Every pattern is solved by the model's errata decoder from the Forney syndromes shifted by
+    the flips, and erasures cost nothing in the score. Returns the winner as for chase().
+    """
+    gamma = code.erasure_locator(erasures)
+    forney = code.forney_syndromes(code.syndromes(recv), gamma)
+    steps = [code.forney_syndromes(code.flip_syndromes(j, recv[j] ^ second[j]), gamma)
+             for j in lrs]
+    best = None
+    for pattern in range(1, 1 << len(lrs)):
+        bits = [i for i in range(len(lrs)) if pattern >> i & 1]
+        test = list(recv)
+        shifted = list(forney)
+        for i in bits:
+            test[lrs[i]] = second[lrs[i]]
+            shifted = [a ^ b for a, b in zip(shifted, steps[i])]
+        result = code.solve(test, shifted, gamma, erasures)
+        if not result.ok:
+            continue
+        flips = [lrs[i] for i in bits]
+        score = sum(conf[j] for j in set(flips) | set(result.errors))
+        if best is None or score < best[1]:
+            best = (pattern, score, result.word)
+    if best is None:
+        return None
+    pattern, score, final = best
+    net = [(j, recv[j] ^ final[j]) for j in range(len(recv)) if recv[j] != final[j]]
+    return pattern, score, net
+
+
+def erased_root_patterns(code, recv, second, lrs, erasures):
+    """Patterns whose locator has a root on an erased symbol and breaks no earlier rule."""
+    gamma = code.erasure_locator(erasures)
+    forney = code.forney_syndromes(code.syndromes(recv), gamma)
+    steps = [code.forney_syndromes(code.flip_syndromes(j, recv[j] ^ second[j]), gamma)
+             for j in lrs]
+    found = []
+    for pattern in range(1, 1 << len(lrs)):
+        shifted = list(forney)
+        for i in range(len(lrs)):
+            if pattern >> i & 1:
+                shifted = [a ^ b for a, b in zip(shifted, steps[i])]
+        if code.locate(shifted, erasures)[3] == "erased root":
+            found.append(pattern)
+    return found

@@ -14,9 +14,9 @@ from common.reset import assert_before_clock
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from chase_model import Field  # noqa: E402
-from chase_traffic import Builder, Stream  # noqa: E402
-from crs_structs import DESC, MERGE, PROFILE, ROW_SIDE, pack, unpack, width  # noqa: E402
+from chase_model import ErasureCodes, Field, erased_root_patterns  # noqa: E402
+from chase_traffic import ErasureBuilder, Stream  # noqa: E402
+from crs_structs import DESC, ERS_CTX, MERGE, ROW_SIDE, pack, unpack, width  # noqa: E402
 
 CFG = json.loads(os.environ["CRS_CHASE_CFG"])
 GF_M = CFG["GF_M"]
@@ -25,10 +25,10 @@ N_MAX = CFG["N_MAX"]
 ETA_MAX = CFG["ETA_MAX"]
 SEED = CFG["SEED"]
 FIELD = Field(GF_M, CFG["GF_POLY"], CFG["FCR"])
+CODES = ErasureCodes(GF_M, CFG["GF_POLY"], CFG["FCR"], W, N_MAX, ETA_MAX)
 N_MIN = 11 * W
 T_MAX = 16
 
-HARD_CTX = [("prof", PROFILE), ("slot", 2), ("entry", 8), ("start_row", 10)]
 LRS = [("offset", 10), ("hard", 10), ("second", 10), ("conf", 2)]
 SIDE_W = width(ROW_SIDE)
 
@@ -68,8 +68,9 @@ class Bench:
             await assert_before_clock(dut.rst_n)
             cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
-        for name in ("syn_chase_valid_q", "syn_chase_syn_q", "syn_chase_ctx_q",
-                     "lrs_chase_valid_q", "lrs_chase_list_q", "lrs_chase_entry_q",
+        for name in ("ers_chase_valid_q", "ers_chase_forney_q", "ers_chase_gamma_q",
+                     "ers_chase_ctx_q", "lrs_chase_valid_q", "lrs_chase_list_q",
+                     "lrs_chase_clean_q", "lrs_chase_entry_q",
                      "chien_chase_valid_q", "chien_chase_entry_q", "chien_chase_desc_q",
                      "delay_chase_rd_ready_q", "delay_chase_rd_valid_q",
                      "delay_chase_rd_conf_q", "delay_chase_rd_side_q",
@@ -102,14 +103,18 @@ class Bench:
                 lrs = cw
             else:
                 hard = cw
-        self.set("syn_chase_valid_q", int(syn is not None))
+        self.set("ers_chase_valid_q", int(syn is not None))
         if syn is not None:
-            dut.syn_chase_syn_q.value = pack_syms(syn.syn, GF_M)
-            dut.syn_chase_ctx_q.value = pack(HARD_CTX, dict(
-                prof=syn.profile(), slot=syn.slot, entry=syn.entry, start_row=syn.start % 1024))
+            dut.ers_chase_forney_q.value = pack_syms(syn.syn, GF_M)
+            dut.ers_chase_gamma_q.value = pack_syms(syn.gamma, GF_M)
+            ctx = dict(prof=syn.profile(), slot=syn.slot, entry=syn.entry,
+                       start_row=syn.start % 1024)
+            dut.ers_chase_ctx_q.value = pack(ERS_CTX, dict(hard=ctx, flags=syn.flags(),
+                                                           ers=syn.ers()))
         self.set("lrs_chase_valid_q", int(lrs is not None))
         if lrs is not None:
             dut.lrs_chase_list_q.value = pack_list(lrs.lrs, LRS, 32)
+            dut.lrs_chase_clean_q.value = pack_list(lrs.clean, LRS, 32)
             dut.lrs_chase_entry_q.value = lrs.entry
         self.set("chien_chase_valid_q", int(hard is not None))
         if hard is not None:
@@ -192,7 +197,7 @@ class Bench:
             want = stream.desc(cw)
             have = merge["desc"]
             assert merge["entry"] == cw.entry, f"merge for entry {merge['entry']}, expected {cw.entry}"
-            for name in ("fail", "rescued", "lowconf", "ncorr"):
+            for name in ("fail", "rescued", "lowconf", "ers", "ncorr"):
                 assert have[name] == want[name], \
                     f"entry {cw.entry} ({cw.note}): {name} {have[name]}, expected {want[name]}"
             assert have["prof"] == want["prof"], f"entry {cw.entry}: profile {have['prof']}"
@@ -212,8 +217,8 @@ class Bench:
 
 def new_stream(seed):
     rng = random.Random(seed)
-    stream = Stream(FIELD, rng, W, ETA_MAX)
-    return rng, stream, Builder(FIELD, rng, ETA_MAX)
+    stream = Stream(FIELD, rng, W, ETA_MAX, CODES)
+    return rng, stream, ErasureBuilder(FIELD, rng, ETA_MAX)
 
 
 def any_n(rng):
@@ -487,3 +492,134 @@ async def block_budget(dut):
                       "search done %d, merge %d, lock %d", index, cw.hard_at - end,
                       bench.stages["fill_done"][0] - end, bench.stages["lanes_done"][index] - end,
                       bench.merges[index][0] - end, stream.lock(cw) - end)
+
+
+def marked_failure(rng, builder, n, t, eta):
+    """A failing codeword with marked symbols, its erasures used, dropped or crowded."""
+    roll = rng.random()
+    if roll < 0.5:
+        rho = rng.randint(1, 2 * t - 2)
+        return builder.erased(n, t, eta, rng.randint(1, eta), rho,
+                              runs=rng.randint(1, min(4, rho)))
+    if roll < 0.8:
+        rho = rng.randint(2, 2 * t)
+        runs = rng.choice([1, 2, 4, 5, 6])
+        return builder.dropped(n, t, eta, rng.randint(1, eta), rho, runs=min(runs, rho))
+    return builder.crowded(n, t, eta, 2 * t - 2, rng.randint(2, 4))
+
+
+def erased_root_case(builder):
+    """A failing codeword with erasures near 2t and a pattern whose root falls on an erasure."""
+    for _ in range(500):
+        cw = builder.crowded(N_MIN, T_MAX, ETA_MAX, 2 * T_MAX - 2, 2)
+        code = CODES.code(cw.n, cw.t)
+        erasures = [j for j, bit in enumerate(cw.marks) if bit]
+        if code.decode_errata(cw.recv, erasures).ok:
+            continue
+        order = [j for j in sorted(range(cw.n), key=lambda j: (cw.conf[j], j))
+                 if not cw.marks[j]][:cw.eta]
+        if erased_root_patterns(code, cw.recv, cw.second, order, erasures):
+            return cw
+    raise AssertionError("no codeword with a root on an erasure")
+
+
+def erased_roots(stream):
+    """Codewords of the stream whose model decode rejects a pattern for a root on an erasure."""
+    count = 0
+    for cw in stream.codewords:
+        if cw.eligible and cw.plan.used:
+            clean = [item["offset"] for item in cw.clean[:cw.eta]]
+            count += bool(erased_root_patterns(CODES.code(cw.n, cw.t), cw.recv, cw.second,
+                                               clean, cw.plan.erasures))
+    return count
+
+
+def outcomes(stream):
+    kinds = {}
+    for cw in stream.codewords:
+        if cw.eligible:
+            key = ("used" if cw.plan.used else "dropped" if cw.plan.dropped else "plain",
+                   "rescued" if cw.result is not None else "failed")
+            kinds[key] = kinds.get(key, 0) + 1
+    return kinds
+
+
+@cocotb.test()
+async def erasure_rescue(dut):
+    """Failures with marked symbols at I = 1: erasures used and rescued from the unmarked list,
+    erasures dropped and rescued by flipping marked symbols, and erasures near 2t."""
+    rng, stream, builder = new_stream(SEED + 30)
+    stream.idle(3)
+    for _ in range(CFG["BURSTS"] + 4):
+        burst = rng.randint(1, 4)
+        for _ in range(burst):
+            n = any_n(rng)
+            t = rng.randint(2, T_MAX)
+            eta = rng.randint(1, ETA_MAX)
+            if rng.random() < 0.85:
+                cw = marked_failure(rng, builder, n, t, eta)
+            else:
+                cw = builder.rescuable(n, t, eta, rng.randint(1, eta))
+            stream.add(cw, split=rng.random() < 0.6, idles=rng.randint(0, 8))
+        padding(stream, rng, builder, 300 * burst)
+    for _ in range(2):
+        stream.add(erased_root_case(builder), split=True)
+        padding(stream, rng, builder, 300)
+    bench = Bench(dut, stream)
+    await bench.run()
+    bench.check()
+    kinds = outcomes(stream)
+    dut._log.info("outcomes %s, %d with an erased root", kinds, erased_roots(stream))
+    assert kinds.get(("used", "rescued")) and kinds.get(("dropped", "rescued"))
+    assert erased_roots(stream)
+
+
+@cocotb.test()
+async def erasure_blocks(dut):
+    """Blocks of I = 2 and 4 whose failing codewords carry marked symbols, between good ones."""
+    rng, stream, builder = new_stream(SEED + 31)
+    stream.idle(3)
+    for _ in range(CFG["BURSTS"] + 1):
+        depth = rng.choice([2, 4, 4])
+        n = block_n(rng, depth)
+        t = rng.randint(2, T_MAX)
+        eta = rng.randint(1, ETA_MAX)
+        fail_at = set(rng.sample(range(depth), rng.randint(1, depth)))
+        cws = [marked_failure(rng, builder, n, t, eta) if slot in fail_at else
+               builder.good(n, t, eta, 1) for slot in range(depth)]
+        stream.add_block(cws, split=rng.random() < 0.7, idles=rng.randint(0, 8))
+        padding(stream, rng, builder, 330 * len(fail_at))
+    bench = Bench(dut, stream)
+    await bench.run()
+    bench.check()
+    dut._log.info("outcomes %s", outcomes(stream))
+
+
+@cocotb.test()
+async def erasure_budget(dut):
+    """Four failing codewords with erasures near 2t in one 4-way block, eta = ETA_MAX and
+    t = 16, the last hard result late."""
+    rng, stream, builder = new_stream(SEED + 32)
+    stream.idle(2)
+    n = 64 * W // 4 if N_MAX >= 64 * W // 4 else N_MAX
+    cws = [builder.erased(n, T_MAX, ETA_MAX, rng.randint(1, ETA_MAX), 2 * T_MAX - 4 + slot % 2,
+                          runs=rng.randint(1, 4))
+           for slot in range(4)]
+    stream.add_block(cws, idles=8, hard_delay=(217, 217), lane=W - 1)
+    for _ in range(8):
+        good = [builder.good(n, T_MAX, ETA_MAX, 1) for _ in range(4)]
+        stream.add_block(good, split=True)
+    bench = Bench(dut, stream)
+    for name in ("pre_done", "fill_done", "lanes_done", "u_win.send"):
+        bench.watch.append((name, handle(dut, name)))
+    await bench.run()
+    slack = bench.check()
+    end = cws[0].end
+    dut._log.info("block of 4 x %d symbols, rho %s, smallest margin to the lock: %d cycles",
+                  n, [cw.plan.rho for cw in cws], slack)
+    for index, cw in enumerate(cws):
+        dut._log.info("codeword %d after the block's end row: hard result %d, contributions %d, "
+                      "copy done %d, search done %d, merge %d, lock %d", index, cw.hard_at - end,
+                      bench.stages["pre_done"][index] - end, bench.stages["fill_done"][0] - end,
+                      bench.stages["lanes_done"][index] - end, bench.merges[index][0] - end,
+                      stream.lock(cw) - end)

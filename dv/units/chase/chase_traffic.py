@@ -2,9 +2,11 @@
 
 from dataclasses import dataclass, field as dc_field
 
-from chase_model import chase, least_reliable
+from chase_model import chase, chase_marked, least_reliable
+from crs_model.erasure import erasure_plan
 
-SYN_DELAY = 6
+# Forney syndromes leave the erasure unit about 40 cycles after the block's end
+SYN_DELAY = 42
 LRS_DELAY = 6
 # solver input spacing, one syndrome set every CW_MIN_CYCLES
 SYN_GAP = 11
@@ -41,11 +43,26 @@ class Codeword:
     dropped: bool = False
     result: object = None
     lrs: list = dc_field(default_factory=list)
+    clean: list = dc_field(default_factory=list)
     syn: list = dc_field(default_factory=list)
+    gamma: list = dc_field(default_factory=lambda: [1])
+    marks: list = None
+    ers_max: int = 0
+    plan: object = None
 
     def profile(self):
-        return dict(ilv=self.ilv, tag=self.tag, hbank=0, soft_en=self.soft_en, eta=self.eta,
-                    t=self.t, k=self.n - 2 * self.t, n=self.n)
+        return dict(ers_max=self.ers_max, ilv=self.ilv, tag=self.tag, hbank=0,
+                    soft_en=self.soft_en, eta=self.eta, t=self.t, k=self.n - 2 * self.t, n=self.n)
+
+    def flags(self):
+        return dict(drop=int(self.plan.dropped), used=int(self.plan.used))
+
+    def ers(self):
+        """Erasures as the erasure unit hands them on, zero unless used."""
+        if not self.plan.used:
+            return dict(rho=0, runs=[])
+        return dict(rho=self.plan.rho,
+                    runs=[dict(start=start, len=length) for start, length in self.plan.runs])
 
 
 class Builder:
@@ -164,11 +181,88 @@ class Builder:
         return cw
 
 
+def mark_runs(rng, n, rho, count):
+    """Mark bits of rho symbols in count separate runs."""
+    while True:
+        lengths = [1] * count
+        for _ in range(rho - count):
+            lengths[rng.randrange(count)] += 1
+        starts = sorted(rng.sample(range(n), count))
+        marks = [0] * n
+        ok = True
+        for index, (start, length) in enumerate(zip(starts, lengths)):
+            end = start + length
+            limit = starts[index + 1] - 1 if index + 1 < count else n
+            if end > limit:
+                ok = False
+                break
+            marks[start:end] = [1] * length
+        if ok:
+            return marks
+
+
+class ErasureBuilder(Builder):
+    """Codewords with marked symbols."""
+
+    def _marked(self, cw, true, rho, runs, wrong, erased_conf):
+        cw.marks = mark_runs(self.rng, cw.n, rho, runs)
+        erased = [j for j in range(cw.n) if cw.marks[j]]
+        for j in self.rng.sample(erased, min(wrong, rho)):
+            self._err(cw, true, j)
+        for j in erased:
+            cw.conf[j] = self.rng.choice(erased_conf)
+        return set(erased)
+
+    def erased(self, n, t, eta, extra, rho, runs=1, ers_max=None, erased_conf=(0,),
+               low_conf=(0,)):
+        """Erasures used, with as many hard errors as they leave room for and extra errors on
+        unmarked least-reliable symbols whose second is true."""
+        cw, true = self._base(n, t, eta, 1, f"erased{extra}/{rho}")
+        cw.ers_max = 2 * t if ers_max is None else ers_max
+        used = self._marked(cw, true, rho, runs, self.rng.randint(rho // 2, rho), erased_conf)
+        for offset in self._free(used, n, extra):
+            self._err(cw, true, offset, second_true=True)
+            cw.conf[offset] = self.rng.choice(low_conf)
+        for offset in self._free(used, n, self.eta_max - extra):
+            cw.conf[offset] = 1
+            cw.second[offset] = cw.recv[offset] ^ self._value()
+        for offset in self._free(used, n, (2 * t - rho) // 2):
+            self._err(cw, true, offset)
+        return cw
+
+    def crowded(self, n, t, eta, rho, errors):
+        """Erasures used near 2t with more unmarked errors than they leave room for, so most
+        patterns fail, some of them on a root at an erased symbol."""
+        cw, true = self._base(n, t, eta, 1, f"crowded{errors}/{rho}")
+        cw.ers_max = 2 * t
+        used = self._marked(cw, true, rho, self.rng.randint(1, min(4, rho)), rho // 2, (0, 1))
+        for offset in self._free(used, n, errors):
+            self._err(cw, true, offset)
+            cw.conf[offset] = self.rng.choice([0, 1, 2])
+        return cw
+
+    def dropped(self, n, t, eta, extra, rho, runs=1):
+        """Erasures dropped, and extra errors on marked symbols of confidence 0 whose second
+        is true, so the list of both kinds rescues the codeword."""
+        cw, true = self._base(n, t, eta, 1, f"dropped{extra}/{rho}")
+        cw.ers_max = min(rho - 1, 2 * t) if runs <= 4 else 2 * t
+        marked = self._marked(cw, true, rho, runs, 0, (2, 3))
+        picks = self.rng.sample(sorted(marked), min(extra, rho))
+        for offset in picks:
+            self._err(cw, true, offset, second_true=True)
+            cw.conf[offset] = 0
+        used = set(marked)
+        for offset in self._free(used, n, t):
+            self._err(cw, true, offset)
+        return cw
+
+
 class Stream:
     """Rows of the codewords, one a cycle, and the timing of every unit's result."""
 
-    def __init__(self, field, rng, width, eta_max):
+    def __init__(self, field, rng, width, eta_max, codes=None):
         self.f = field
+        self.codes = codes
         self.rng = rng
         self.w = width
         self.eta_max = eta_max
@@ -245,22 +339,38 @@ class Stream:
 
     def _expect(self, cw):
         f = self.f
-        cw.syn = f.syndromes(cw.recv, cw.n)
+        marks = cw.marks or [0] * cw.n
+        cw.plan = erasure_plan(marks, cw.ers_max)
+        syn = f.syndromes(cw.recv, cw.n)
         order = least_reliable(cw.conf, self.eta_max)
+        clean = [j for j in least_reliable(cw.conf, cw.n) if not marks[j]][:self.eta_max]
         cw.lrs = [dict(offset=j, hard=cw.recv[j], second=cw.second[j], conf=cw.conf[j])
                   for j in order]
-        cw.fail = f.hard_decode(cw.syn, cw.n, cw.t) is None
+        cw.clean = [dict(offset=j, hard=cw.recv[j], second=cw.second[j], conf=cw.conf[j])
+                    for j in clean]
+        if cw.plan.used:
+            code = self.codes.code(cw.n, cw.t)
+            cw.gamma = code.erasure_locator(cw.plan.erasures)
+            cw.syn = code.forney_syndromes(code.syndromes(cw.recv), cw.gamma)
+            cw.fail = not code.decode_errata(cw.recv, cw.plan.erasures).ok
+        else:
+            cw.gamma = [1]
+            cw.syn = syn[:2 * cw.t]
+            cw.fail = f.hard_decode(syn, cw.n, cw.t) is None
         cw.eligible = cw.fail and cw.soft_en == 1 and cw.eta > 0
-        if cw.eligible:
+        if cw.eligible and cw.plan.used:
+            cw.result = chase_marked(self.codes.code(cw.n, cw.t), cw.recv, cw.second, cw.conf,
+                                     clean[:cw.eta], cw.plan.erasures)
+        elif cw.eligible:
             cw.result = chase(f, cw.recv, cw.second, cw.conf, cw.n, cw.t, cw.eta)
 
     def desc(self, cw):
         """Descriptor the engine must merge for an eligible codeword."""
         prof = cw.profile()
         if cw.result is None:
-            return dict(prof=prof, fail=1, rescued=0, lowconf=0, ncorr=0, corr=[])
+            return dict(prof=prof, fail=1, rescued=0, lowconf=0, ers=cw.flags(), ncorr=0, corr=[])
         _, _, net = cw.result
-        return dict(prof=prof, fail=0, rescued=1, lowconf=0, ncorr=len(net),
+        return dict(prof=prof, fail=0, rescued=1, lowconf=0, ers=cw.flags(), ncorr=len(net),
                     corr=[dict(offset=j, value=v) for j, v in net])
 
     def lock(self, cw):

@@ -32,6 +32,7 @@ def sources():
         rtl("rtl/common/crs_gf_inv.sv"),
         rtl("rtl/ram/crs_ram_tp.sv"),
         rtl("rtl/rx/crs_bm.sv"),
+        rtl("rtl/rx/crs_key_equation.sv"),
     ] + [rtl(f"rtl/rx/crs_chase_{name}.sv") for name in CHASE] + [
         rtl("rtl/rx/crs_chase.sv"),
         rtl("rtl/chk/crs_chase_chk.sv"),
@@ -44,10 +45,12 @@ def builds():
     # small ones, whose logic does not depend on the field, to keep its run short
     return {
         "large": (LARGE, 3, ["random_rescue", "special_cases", "burst_budget",
-                             "interleaved_rescue", "two_and_two", "block_budget"]),
+                             "interleaved_rescue", "two_and_two", "block_budget",
+                             "erasure_rescue", "erasure_blocks", "erasure_budget"]),
         "small": (SMALL, 6, None),
         "small_alt": (dict(SMALL, GF_POLY=other_poly, FCR=0), 4,
-                      ["random_rescue", "special_cases", "interleaved_rescue"]),
+                      ["random_rescue", "special_cases", "interleaved_rescue",
+                       "erasure_rescue"]),
     }
 
 
