@@ -14,7 +14,7 @@ module crs_chase_check
     input logic clk,
     input logic rst_n,
 
-    // scaled syndromes and strengths of every context
+    // scaled syndromes of the received word and strengths of every context
     input logic [CTXS-1:0][PAR-1:0][GF_M-1:0] in_ctx_syn,
     input logic [CTXS-1:0][T_W-1:0]           in_ctx_t,
 
@@ -25,9 +25,11 @@ module crs_chase_check
     input logic             in_nocand,
     input logic [BaseW-1:0] in_pos,
     input logic             in_root,
+    input logic             in_erased,
     input logic             in_flip,
     input logic [ GF_M-1:0] in_delta,
     input logic [ GF_M-1:0] in_value,
+    input logic             in_zero,
 
     // results in codeword order, each held until it is taken
     output logic      [           1:0] out_count_q,
@@ -40,7 +42,7 @@ module crs_chase_check
 );
 
   localparam int unsigned Results = 2;
-  localparam int unsigned CorrLimit = PAR / 2 + ETA_MAX;
+  localparam int unsigned CorrLimit = (PAR + ETA_MAX < CORR_MAX) ? PAR + ETA_MAX : CORR_MAX;
 
   typedef logic [GF_M-1:0] sym_t;
 
@@ -48,13 +50,16 @@ module crs_chase_check
     return GF_M'(gf_mul(a, b, GF_M, GF_POLY));
   endfunction
 
-  // net change of the position: flip and correction add
+  // net change of the position: flip and errata value add
+  logic errata;
   sym_t net;
   logic bad;
   logic keep;
 
-  assign net  = (in_flip ? in_delta : '0) ^ (in_root ? in_value : '0);
-  assign bad  = in_valid && in_root && (in_value == '0);
+  assign errata = in_root || in_erased;
+  assign net = (in_flip ? in_delta : '0) ^ (errata ? in_value : '0);
+  assign bad = in_valid && ((in_root && (in_value == '0)) || (errata && in_zero) ||
+                            (in_root && in_erased));
   assign keep = in_valid && (net != '0);
 
   // corrections in position order

@@ -18,20 +18,31 @@ module crs_chase_win
     input logic rst_n,
 
     // contexts whose search has finished, and the one being solved and walked
-    input  logic [   CntW-1:0]                      in_lane_cnt,
-    output logic [   CtxW-1:0]                      out_front_slot,
-    input  logic                                    in_ok,
-    input  logic [ETA_MAX-1:0]                      in_pattern,
-    input  logic [    PAR-1:0][ GF_M-1:0]           in_syn,
-    input  logic [ETA_MAX-1:0][  PAR-1:0][GF_M-1:0] in_contrib,
-    input  logic [    T_W-1:0]                      in_t,
-    input  logic [  IDX_W-1:0]                      in_last_lane,
-    input  logic [ ROWS_W-1:0]                      in_rows,
-    input  logic [ETA_MAX-1:0][BaseW-1:0]           in_pos,
-    input  logic [ETA_MAX-1:0][ GF_M-1:0]           in_delta,
+    input  logic         [   CntW-1:0]                      in_lane_cnt,
+    output logic         [   CtxW-1:0]                      out_front_slot,
+    input  logic                                            in_ok,
+    input  logic         [ETA_MAX-1:0]                      in_pattern,
+    input  logic         [    PAR-1:0][ GF_M-1:0]           in_syn,
+    input  logic         [ETA_MAX-1:0][  PAR-1:0][GF_M-1:0] in_contrib,
+    input  logic         [    T_W-1:0]                      in_t,
+    input  logic         [  IDX_W-1:0]                      in_last_lane,
+    input  logic         [ ROWS_W-1:0]                      in_rows,
+    input  logic         [ETA_MAX-1:0][BaseW-1:0]           in_pos,
+    input  logic         [ETA_MAX-1:0][ GF_M-1:0]           in_delta,
+    input  logic         [      PAR:0][ GF_M-1:0]           in_gamma,
+    // verilator lint_off UNUSEDSIGNAL
+    // the hard context is not needed here, and rho goes to the solver once it takes it
+    input  crs_ers_ctx_t                                    in_ers,
+    // verilator lint_on UNUSEDSIGNAL
 
     // every context, for the check and the merge
+    // verilator lint_off UNUSEDSIGNAL
+    // the check compares against the received syndromes that the solve pass derives from
+    // T' and Gamma' of the front context, so these copies are left unread
     input logic         [CTXS-1:0][   PAR-1:0][GF_M-1:0] in_ctx_syn,
+    input logic         [CTXS-1:0][     PAR:0][GF_M-1:0] in_ctx_gamma,
+    // verilator lint_on UNUSEDSIGNAL
+    input crs_ers_ctx_t [CTXS-1:0]                       in_ctx_ers,
     input logic         [CTXS-1:0][   T_W-1:0]           in_ctx_t,
     input crs_profile_t [CTXS-1:0]                       in_ctx_prof,
     input logic         [CTXS-1:0][QIDX_W-1:0]           in_ctx_entry,
@@ -48,6 +59,7 @@ module crs_chase_win
 
   typedef logic [GF_M-1:0] sym_t;
   typedef sym_t [TLimit:0] poly_t;
+  typedef sym_t [PAR-1:0] par_t;
   typedef sym_t [GF_M-1:0] cols_t;
 
   typedef enum logic [1:0] {
@@ -92,6 +104,7 @@ module crs_chase_win
   logic   [     1:0] results;
   logic              start;
   logic              resolve;
+  logic              bm_done;
   logic              solved;
   logic              walk_end;
   logic              skip;
@@ -119,14 +132,25 @@ module crs_chase_win
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // the lanes already checked the register length, no context is carried, and terms past
-  // PAR / 2 are zero
+  // the lanes already checked the register length, no context is carried, terms past PAR / 2
+  // are zero, and the solver's own evaluator is replaced by the products below
   logic [  T_MAX:0][GF_M-1:0] bm_lambda;
   logic [T_MAX-1:0][GF_M-1:0] bm_omega;
   logic [  T_W-1:0]           bm_len;
   logic                       bm_ctx;
+  logic [  T_MAX:0][GF_M-1:0] psi_lambda;
+  logic [  T_W-1:0]           omega_len;
+  logic [  T_W-1:0]           psi_len;
+  logic                       omega_ctx;
+  logic                       psi_ctx;
+  logic                       psi_valid;
+  logic [  T_MAX:0][GF_M-1:0] keq_lambda;
   // verilator lint_on UNUSEDSIGNAL
+  par_t                       keq_omega;
+  par_t                       psi_product;
 
+  // The erasure count of the solver stays zero until crs_bm takes in_rho, so that until then
+  // only words without erasures are solved correctly.
   crs_bm #(
       .GF_M          (GF_M),
       .GF_POLY       (GF_POLY),
@@ -141,12 +165,99 @@ module crs_chase_win
       .in_syn      (test_syn),
       .in_t        (in_t),
       .in_ctx      (1'b0),
-      .out_valid_q (solved),
+      .out_valid_q (bm_done),
       .out_lambda_q(bm_lambda),
       .out_omega_q (bm_omega),
       .out_len_q   (bm_len),
       .out_ctx_q   (bm_ctx)
   );
+
+  // evaluator Lambda' T'_p and errata locator Gamma' Lambda', both mod x^2t
+  crs_key_equation #(
+      .GF_M   (GF_M),
+      .GF_POLY(GF_POLY),
+      .PAR    (PAR),
+      .CTX_W  (1)
+  ) u_omega (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (bm_done),
+      .in_lambda   (bm_lambda),
+      .in_len      (bm_len),
+      .in_forney   (test_syn),
+      .in_t        (in_t),
+      .in_ctx      (1'b0),
+      .out_valid_q (solved),
+      .out_omega_q (keq_omega),
+      .out_lambda_q(keq_lambda),
+      .out_len_q   (omega_len),
+      .out_ctx_q   (omega_ctx)
+  );
+
+  crs_key_equation #(
+      .GF_M   (GF_M),
+      .GF_POLY(GF_POLY),
+      .PAR    (PAR),
+      .CTX_W  (1)
+  ) u_psi (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (bm_done),
+      .in_lambda   (bm_lambda),
+      .in_len      (bm_len),
+      .in_forney   (in_gamma[PAR-1:0]),
+      .in_t        (in_t),
+      .in_ctx      (1'b0),
+      .out_valid_q (psi_valid),
+      .out_omega_q (psi_product),
+      .out_lambda_q(psi_lambda),
+      .out_len_q   (psi_len),
+      .out_ctx_q   (psi_ctx)
+  );
+
+  // Received syndromes of the front context, S' = T' / Gamma' mod x^2t, are found one term a
+  // cycle during the solve and kept per context, because the check compares in that domain.
+  localparam int unsigned ConvW = $clog2(PAR);
+
+  logic             conv_busy_q;
+  logic [ConvW-1:0] conv_index_q;
+  logic [ CtxW-1:0] conv_slot_q;
+  par_t             conv_line_q;
+  sym_t [  PAR-2:0] conv_hist_q;
+  sym_t             conv_next;
+  par_t [ CTXS-1:0] target_q;
+
+  always_comb begin
+    conv_next = conv_line_q[0];
+    for (int unsigned term = 1; term < PAR; term++) begin
+      conv_next = conv_next ^ GF_M'(gf_mul(in_gamma[term], conv_hist_q[term-1], GF_M, GF_POLY));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      conv_busy_q  <= 1'b0;
+      conv_index_q <= '0;
+    end else if (resolve) begin
+      conv_busy_q  <= 1'b1;
+      conv_index_q <= '0;
+    end else if (conv_busy_q) begin
+      conv_busy_q  <= (conv_index_q != ConvW'(PAR - 1));
+      conv_index_q <= conv_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resolve) begin
+      conv_slot_q <= out_front_slot;
+      conv_line_q <= in_syn;
+      conv_hist_q <= '0;
+    end else if (conv_busy_q) begin
+      conv_line_q <= {sym_t'(0), conv_line_q[PAR-1:1]};
+      conv_hist_q <= {conv_hist_q[PAR-3:0], conv_next};
+      target_q[conv_slot_q][conv_index_q] <= conv_next;
+    end
+  end
 
   // sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,15 +291,17 @@ module crs_chase_win
     end
   end
 
-  // locator and evaluator of the winner
-  poly_t                        lambda_q;
-  logic  [TLimit-1:0][GF_M-1:0] omega_q;
+  // evaluator and odd errata terms of the winner
+  par_t                         omega_q;
+  logic  [TLimit-1:0][GF_M-1:0] psi_q;
   poly_t                        walk_lambda_q;
 
   always_ff @(posedge clk) begin
     if (solved) begin
-      lambda_q <= bm_lambda[TLimit:0];
-      omega_q  <= bm_omega[TLimit-1:0];
+      omega_q <= keq_omega;
+      for (int unsigned term = 0; term < TLimit; term++) begin
+        psi_q[term] <= psi_product[2*term+1];
+      end
     end
   end
 
@@ -201,6 +314,7 @@ module crs_chase_win
   logic [      W-1:0]        row_root;
   logic [ETA_MAX-1:0][W-1:0] row_flip;
   logic [      W-1:0]        row_any_flip;
+  logic [      W-1:0]        row_erased;
 
   assign row_avail = (state_q == FRONT_WALK) && (row_q != in_rows);
 
@@ -229,6 +343,26 @@ module crs_chase_win
     end
   end
 
+  // erased lanes of the row, from the runs of the front context
+  always_comb begin
+    row_erased = '0;
+    for (int unsigned run = 0; run < ERS_RUNS; run++) begin
+      logic signed [BaseW+1:0] first;
+      logic signed [BaseW+1:0] last;
+      first = $signed({2'b00, BaseW'(in_ers.ers.runs[run].start)}) - $signed({2'b00, base_q});
+      last  = first + $signed((BaseW + 2)'(in_ers.ers.runs[run].len));
+      for (int unsigned lane = 0; lane < W; lane++) begin
+        if (in_ers.flags.used && ($signed(
+                (BaseW + 2)'(lane)
+            ) >= first) && ($signed(
+                (BaseW + 2)'(lane)
+            ) < last)) begin
+          row_erased[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_q  <= '0;
@@ -244,7 +378,7 @@ module crs_chase_win
 
   always_ff @(posedge clk) begin
     if (solved) begin
-      walk_lambda_q <= bm_lambda[TLimit:0];
+      walk_lambda_q <= keq_lambda[TLimit:0];
     end else if (load_row) begin
       for (int unsigned term = 0; term <= TLimit; term++) begin
         walk_lambda_q[term] <= mul_cols(walk_lambda_q[term], RowStep[term]);
@@ -256,6 +390,7 @@ module crs_chase_win
   logic                      held_valid_q;
   logic [      W-1:0]        held_events_q;
   logic [      W-1:0]        held_root_q;
+  logic [      W-1:0]        held_erased_q;
   logic [ETA_MAX-1:0][W-1:0] held_flip_q;
   logic [  BaseW-1:0]        held_base_q;
   logic [      W-1:0]        rest;
@@ -284,8 +419,9 @@ module crs_chase_win
 
   always_ff @(posedge clk) begin
     if (load_row) begin
-      held_events_q <= (row_root & row_mask) | row_any_flip;
+      held_events_q <= (row_root & row_mask) | row_any_flip | row_erased;
       held_root_q   <= row_root & row_mask;
+      held_erased_q <= row_erased;
       held_flip_q   <= row_flip;
       held_base_q   <= base_q;
     end else if (pick) begin
@@ -296,14 +432,16 @@ module crs_chase_win
   // event of the picked position
   logic [$clog2(W)-1:0] pick_lane;
   logic                 pick_root;
+  logic                 pick_erased;
   logic                 pick_flip;
   sym_t                 pick_delta;
 
   always_comb begin
-    pick_lane  = '0;
-    pick_root  = |(lowest & held_root_q);
-    pick_flip  = 1'b0;
-    pick_delta = '0;
+    pick_lane   = '0;
+    pick_root   = |(lowest & held_root_q);
+    pick_erased = |(lowest & held_erased_q);
+    pick_flip   = 1'b0;
+    pick_delta  = '0;
     for (int unsigned lane = 0; lane < W; lane++) begin
       if (lowest[lane]) begin
         pick_lane = pick_lane | $clog2(W)'(lane);
@@ -327,6 +465,7 @@ module crs_chase_win
   tag_t             event_tag_q;
   logic [BaseW-1:0] event_pos_q;
   logic             event_root_q;
+  logic             event_erased_q;
   logic             event_flip_q;
   sym_t             event_delta_q;
 
@@ -344,22 +483,25 @@ module crs_chase_win
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      event_pos_q   <= held_base_q + BaseW'(pick_lane);
-      event_root_q  <= pick_root;
-      event_flip_q  <= pick_flip;
+      event_pos_q <= held_base_q + BaseW'(pick_lane);
+      event_root_q <= pick_root;
+      event_erased_q <= pick_erased;
+      event_flip_q <= pick_flip;
       event_delta_q <= pick_delta;
     end
   end
 
-  // error values
+  // errata values
   logic             value_valid;
   logic             value_marker;
   tag_t             value_tag;
   logic [BaseW-1:0] value_pos;
   logic             value_root;
+  logic             value_erased;
   logic             value_flip;
   sym_t             value_delta;
   sym_t             value;
+  logic             value_zero;
 
   crs_chase_forney #(
       .GF_M       (GF_M),
@@ -370,13 +512,14 @@ module crs_chase_win
   ) u_forney (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_lambda   (lambda_q),
       .in_omega    (omega_q),
+      .in_psi      (psi_q),
       .in_valid    (event_valid_q),
       .in_marker   (event_marker_q),
       .in_tag      (event_tag_q),
       .in_pos      (event_pos_q),
       .in_root     (event_root_q),
+      .in_erased   (event_erased_q),
       .in_flip     (event_flip_q),
       .in_delta    (event_delta_q),
       .out_valid_q (value_valid),
@@ -384,9 +527,11 @@ module crs_chase_win
       .out_tag_q   (value_tag),
       .out_pos_q   (value_pos),
       .out_root_q  (value_root),
+      .out_erased_q(value_erased),
       .out_flip_q  (value_flip),
       .out_delta_q (value_delta),
-      .out_value_q (value)
+      .out_value_q (value),
+      .out_zero_q  (value_zero)
   );
 
   // markers inside the error-value pipeline
@@ -416,7 +561,7 @@ module crs_chase_win
   ) u_check (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_ctx_syn (in_ctx_syn),
+      .in_ctx_syn (target_q),
       .in_ctx_t   (in_ctx_t),
       .in_valid   (value_valid),
       .in_marker  (value_marker),
@@ -424,9 +569,11 @@ module crs_chase_win
       .in_nocand  (value_tag.nocand),
       .in_pos     (value_pos),
       .in_root    (value_root),
+      .in_erased  (value_erased),
       .in_flip    (value_flip),
       .in_delta   (value_delta),
       .in_value   (value),
+      .in_zero    (value_zero),
       .out_count_q(results),
       .out_ready  (check_ready),
       .out_ok     (check_ok),
@@ -450,6 +597,7 @@ module crs_chase_win
     merge_desc.prof = in_ctx_prof[check_slot];
     merge_desc.fail = !check_ok;
     merge_desc.rescued = check_ok;
+    merge_desc.ers = in_ctx_ers[check_slot].flags;
     if (check_ok) begin
       merge_desc.ncorr = check_ncorr;
       for (int unsigned slot = 0; slot < CORR_MAX; slot++) begin
