@@ -7,15 +7,20 @@ do this. ``crs_lrs_select`` watches the front-end rows and keeps the
 ``ETA_MAX`` least-reliable symbols of every payload codeword.
 ``crs_chase`` waits for the hard result of each codeword, and for a failure it
 tries the 2^eta − 1 test patterns on eight solver lanes, picks the winner,
-computes its error values, checks the corrected word against the syndromes and
-merges the result into the codeword's soft-queue entry. The result is the one
-defined in the interface specification under soft decoding of payload
-codewords.
+computes its error and erasure values, checks the corrected word against the
+syndromes and merges the result into the codeword's soft-queue entry. The
+result is the one defined in the interface specification under soft decoding
+of payload codewords and Chase decoding with erasures.
+
+The engine works from the output of ``crs_erasure``, the Forney syndromes
+T = Γ·S mod x^2t and the erasure locator Γ of every payload codeword. A
+codeword that does not use its erasures arrives with Γ = 1 and T = S, so it is
+decoded exactly as a codeword without marks.
 
 .. code-block:: text
 
    crs_rx_front -> crs_lrs_select ---------------------------+
-   crs_syndrome ---------------------------------------------+-> crs_chase -> crs_soft_queue
+   crs_syndrome -> crs_erasure ------------------------------+-> crs_chase -> crs_soft_queue
    crs_chien_forney (hard results) --------------------------+      ^
    crs_delay_buffer (confidence rows, read port) <-----------------+
 
@@ -38,6 +43,11 @@ the level's count. At the end row the four lists are concatenated, lowest
 level first, and the first ``ETA_MAX`` entries form the result. The order is
 therefore the lowest confidence first and the lower offset first among equal
 confidences.
+
+Two lists leave with the same strobe. ``lrs_chase_list_q`` takes marked and
+unmarked symbols alike, and ``lrs_chase_clean_q`` takes the unmarked ones
+only. The engine chooses between them when it starts a context, because only
+then is the use rule's outcome known.
 
 One result leaves per payload codeword that ends normally, in order, exactly
 6 register stages after its end row (``lrs_chase_valid_q`` is high in the
@@ -92,6 +102,10 @@ the sixth cycle as above, with entry ``eop_entry`` + c. Blocks end at least
      - out
      - ``crs_lrs_t [ETA_MAX-1:0]``
      - entry 0 is the least reliable symbol
+   * - ``lrs_chase_clean_q``
+     - out
+     - ``crs_lrs_t [ETA_MAX-1:0]``
+     - as ``lrs_chase_list_q``, unmarked symbols only
    * - ``lrs_chase_entry_q``
      - out
      - 8
@@ -103,11 +117,14 @@ Engine operation
 Waiting for the hard result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The syndromes of every payload codeword (as the solver takes them, one set
-every 11 cycles) and its least-reliable list (6 + c cycles after its block's
-end row) are written into two 32-entry queues held in ``crs_ram_tp``. Every
-hard result pops both queues, since the hard path writes one result per payload
-codeword in codeword order. Codewords take at least 11 cycles each on the line
+The Forney syndromes, the erasure locator and the erasure context of every
+payload codeword (as ``crs_erasure`` gives them, one set every 11 cycles) and
+its two least-reliable lists (6 + c cycles after its block's end row) are
+written into two 32-entry queues held in ``crs_ram_tp``. Every hard result pops
+both queues, since the hard path writes one result per payload codeword in
+codeword order. A codeword whose context has ``flags.used`` set takes the
+unmarked list, so an erased symbol is never flipped, and any other codeword
+takes the list of both kinds. Codewords take at least 11 cycles each on the line
 and their hard results come within about 220 cycles of their block's end, so
 at most about 24 entries wait at a time.
 
@@ -126,25 +143,30 @@ Scaled syndromes and flip contributions
 Inside the engine a symbol is addressed by its offset q in the codeword, which
 is also its place in the context's confidence store (word ⌊q/W⌋, lane q mod
 W), whatever the interleave depth. The contributions start as soon as a context
-is allocated, and every syndrome is scaled by beta^(FCR+i) with
-beta = alpha^−(n−1):
+is allocated, and with beta = alpha^−(n−1) every Forney syndrome and every
+term of the erasure locator is scaled:
 
-   S'_i = S_i · alpha^−(FCR+i)(n−1)
+   T'_i = T_i · beta^(FCR+i),   Gamma'_i = Gamma_i · beta^i
 
-A change d at position q then adds d·z^−(FCR+i) to S'_i, where z = alpha^q,
-and the locator found from the scaled syndromes is Lambda'(x) = c·Lambda(beta
-x). Its roots are the positions with Lambda'(z) = 0, so the Chien search starts
-from the solver's coefficients as they are and steps every row by the constant
-alpha^(k·W) on term k at every word, without any per-codeword multiplication. The error value
-at a root is z^FCR·Omega'(z) / Lambda'_odd(z), where Lambda'_odd holds the odd
-terms, which equals the hard path's X^(1−FCR)·Omega(X^−1) / Lambda'(X^−1).
+A change d at position q adds c'_i = d·z^−(FCR+i) to the scaled syndrome
+S'_i, where z = alpha^q, and T' = Gamma'·S' mod x^2t. The locator found from
+T'_rho to T'_2t−1 is Lambda'(x) = c·Lambda(beta x), and Gamma'(x) =
+Gamma(beta x) vanishes at z = alpha^q for every erased offset q. The error
+roots are the positions with Lambda'(z) = 0, so the Chien search starts from the solver's coefficients as they are and steps every row
+by the constant alpha^(k·W) on term k at every word, without any per-codeword
+multiplication. The error value at a root is z^FCR·Omega'(z) / Psi'_odd(z)
+with Psi' = Gamma'·Lambda', which equals the hard path's value at X = alpha^(n−1−q).
 
-For each of the ``ETA_MAX`` least-reliable symbols the contribution of its
-flip, (hard xor second)·alpha^−(FCR+i)q, is computed once per codeword. Six
-power chains (the syndromes and five flips on the large build) run for 32
-cycles, one column i a cycle, each with one general multiplier in its loop.
-The test syndromes of pattern p are then S' xor the contributions of the bits
-of p.
+A flip enters the Forney syndromes through Gamma', as c_T' = Gamma'·c' mod
+x^2t, and this product is taken once per codeword, so a test pattern is still
+an XOR. Because c'_i = a·w^i with a = d·z^−FCR and w = z^−1, term i of the
+product is a·Q_i with Q_i = w·Q_(i−1) + Gamma'_i and Q_(−1) = 0. Every column
+i therefore costs one multiply-add in the loop of each flip and one product by
+a after it. The unit runs three chains (T', Gamma' and the beta powers that
+feed both) and the recurrences of the ``ETA_MAX`` flips over 33 columns, one
+column a cycle, in three register stages, and a context's contributions are
+complete 38 cycles after it starts. The test syndromes of pattern p are T' xor
+the contributions of the bits of p.
 
 Confidence store
 ~~~~~~~~~~~~~~~~
@@ -171,7 +193,8 @@ Solver lanes
 ~~~~~~~~~~~~
 
 Eight ``crs_bm`` instances (``STAGES`` = 2, ``ITER_PER_STAGE`` = 16) solve one
-group of eight patterns at a time, lane i taking pattern 8g + 1 + i of group
+group of eight patterns at a time, each over T'_rho to T'_2t−1 of its pattern
+with the context's rho on ``in_rho``, lane i taking pattern 8g + 1 + i of group
 g. The large build has four groups for eta = 5, the small one two for
 eta = 4, and a lane whose pattern exceeds 2^eta − 1 is inactive. Groups are
 issued at least 16 cycles apart into a two-entry result queue, so the solvers
@@ -187,10 +210,19 @@ cycles for any I. In every word each lane evaluates its locator at the
 W positions with constant multipliers, marks the roots inside the codeword,
 counts them and adds the confidences of roots that are not flipped in its
 pattern. The positions of the flipped symbols in the row come from one
-comparison of each position against the row's first position. The score is
-the sum of the flipped confidences and that root sum, so a root on a flipped
-symbol is counted once. A candidate is valid under the hard decoder's rules:
-L ≤ t, deg Lambda = L and the root count equals deg Lambda.
+comparison of each position against the row's first position, and the erased
+positions from the context's runs, each compared once a row against the row's
+first position and shared by the eight lanes. The score is the sum of the
+flipped confidences and that root sum, so a root on a flipped symbol is counted
+once. A candidate is valid under the rules of hard decoding with erasures:
+deg Lambda = L, 2·deg Lambda + rho ≤ 2t, the root count equals deg Lambda and
+no root lies on an erased offset.
+
+Erasures count zero in the score. A codeword that uses its erasures flips only
+unmarked symbols and a valid candidate has no root on an erasure, so neither
+sum ever holds an erased symbol. A codeword whose erasures were dropped has
+rho = 0 and no runs, and its store holds its confidences as received, so it
+is scored like a codeword without marks.
 
 A three-level tree picks the valid candidate with the lowest score in the
 group, and a last comparison keeps the better of it and the best of the
@@ -201,21 +233,26 @@ Winner, error values and check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the search ends with a valid candidate, a ninth ``crs_bm`` solves the
-winner's test syndromes again to obtain Lambda' and Omega'. A walk steps
-Lambda' over the codeword's ⌈n/W⌉ words (the word count and the last lane are
-derived from n when the context is allocated, so the walk needs no reads) and
-marks every position that is a
-root or a flipped symbol of the winner. A picker emits one such position a
-cycle, lowest position first, and closes the codeword with a marker that
-carries its context. A search without a valid candidate sends the marker alone.
+winner's test syndromes again with the context's rho to obtain Lambda', and
+two ``crs_key_equation`` instances multiply out the evaluator Omega' =
+Lambda'·T'_p mod x^2t and the errata locator Psi' = Gamma'·Lambda'. A walk
+steps Lambda' over the codeword's ⌈n/W⌉ words (the word count and the last
+lane are derived from n when the context is allocated, so the walk needs no
+reads) and marks every position that is a root, a flipped symbol or an erasure
+of the winner. A picker emits one such position a cycle, lowest position first,
+and closes the codeword with a marker that carries its context. A search
+without a valid candidate sends the marker alone.
 
 Each position goes through a Horner pipeline, one multiply and add per stage,
-for Omega'(z) and Lambda'_odd(z), then ``crs_gf_inv``, which gives the error
-value. The net change at the position is the flip value xor the error value,
-and an error value of zero at a root fails the codeword.
+for Omega'(z) and Psi'_odd(z), then ``crs_gf_inv``, which gives the errata
+value. The net change at the position is the flip value xor the errata value.
+A value of zero fails the codeword at an error root and leaves an erasure as
+received.
 
 The check sums net·z^−(FCR+i) over all changed positions in a 32-stage
-systolic chain, one multiply per stage. When the marker passes stage i it
+systolic chain, one multiply per stage. The scaled syndromes S' of the
+received word that it compares against are found from T' and Gamma' one term a
+cycle while the winner is solved. When the marker passes stage i it
 compares sum i with S'_i of its context (only for i below 2t) and clears it,
 so the next codeword can follow the marker directly. A change at a position
 that is both flipped and corrected enters once with its net value. Such a
@@ -225,7 +262,7 @@ lanes score it correctly. Positions
 whose net change is zero are left out of the descriptor, and the others are
 listed in position order. Up to two codewords wait for their check result, and
 the winner of the next codeword is solved as soon as the previous one has left
-the error-value pipeline, which releases the single copy of Lambda' and Omega'.
+the error-value pipeline, which releases the single copy of Omega' and Psi'.
 
 Merge
 ~~~~~
@@ -252,7 +289,10 @@ been answered by ``queue_chase_merge_ack_q`` or ``queue_chase_merge_drop_q``.
 In the second case the merge repeats the hard failure. The entry is then
 marked merged, so the output stage releases the codeword with ``uncorr`` and
 without ``timeout``. ``lowconf`` is always zero, ``prof`` is the codeword's
-profile, and corrections past ``ncorr`` are zero. A codeword that was claimed
+profile, ``ers`` repeats the flags of the codeword's erasure context in both
+cases, and corrections past ``ncorr`` are zero. The net changes include the
+nonzero values at erasures, so ``ncorr`` counts every symbol that differs from
+the received word. A codeword that was claimed
 and dropped gets no merge and is released with ``timeout``.
 
 Confidence read port
@@ -283,22 +323,31 @@ cycles of the block's end on the large build.
      - in
      - 1
      - clock and asynchronous active-low reset
-   * - ``syn_chase_valid_q``
+   * - ``ers_chase_valid_q``
      - in
      - 1
-     - syndromes of a payload codeword
-   * - ``syn_chase_syn_q``
+     - Forney syndromes of a payload codeword
+   * - ``ers_chase_forney_q``
      - in
      - 32·m
-     - S_0 to S_31, S_0 in the low bits
-   * - ``syn_chase_ctx_q``
+     - T_0 to T_31, T_0 in the low bits, zero from T_2t on
+   * - ``ers_chase_gamma_q``
      - in
-     - ``crs_hard_ctx_t``
-     - profile, codeword slot, entry and start row of the block
+     - 33·m
+     - Gamma_0 = 1 to Gamma_32, Gamma_0 in the low bits
+   * - ``ers_chase_ctx_q``
+     - in
+     - ``crs_ers_ctx_t``
+     - hard context (profile, codeword slot, entry and start row of the block),
+       use-rule flags, and rho and runs when the erasures are used
    * - ``lrs_chase_valid_q``, ``lrs_chase_list_q``, ``lrs_chase_entry_q``
      - in
      - 1, ``crs_lrs_t [ETA_MAX-1:0]``, 8
-     - least-reliable list
+     - least-reliable list of marked and unmarked symbols
+   * - ``lrs_chase_clean_q``
+     - in
+     - ``crs_lrs_t [ETA_MAX-1:0]``
+     - least-reliable list of unmarked symbols, with the same strobe
    * - ``chien_chase_valid_q``, ``chien_chase_entry_q``, ``chien_chase_desc_q``
      - in
      - 1, 8, ``crs_desc_t``
@@ -357,8 +406,8 @@ so a different solver latency only moves the figures.
      - 2
    * - confidence copy, after the block's last hard result
      - the block's rows, idle ones included, plus about 8
-   * - scaled syndromes and contributions, from the context start
-     - 35
+   * - scaled syndromes, erasure locator and contributions, from the context start
+     - 38
    * - first group's solver result
      - 42
    * - lane pass, 2^eta/8 a codeword
