@@ -238,9 +238,12 @@ codeword slot for the block that closes in a row and for the one that opens,
 ``ILV_LIMIT``, and a build with fewer slots supports interleave depths up to
 ``SLOTS`` only.
 
-``crs_chase`` keeps the syndromes and lists of payload codewords until their
-hard results arrive, claims the queue entry of every eligible failure, and
-runs the test patterns of up to four codewords through eight solver lanes. It
+``crs_chase`` keeps the Forney syndromes, erasure locators and lists of
+payload codewords until their hard results arrive, claims the queue entry of
+every eligible failure, and runs the test patterns of up to four codewords
+through eight solver lanes. A codeword that uses its erasures keeps them in its
+Chase decode and flips only unmarked symbols, and any other codeword is decoded
+as one without marks. It
 reads the codeword's confidence rows through the delay buffer's read port: a
 request is accepted in the cycles where ``delay_chase_rd_ready_q`` is high (the
 cycles whose input row is even, when the confidence array is not written), and

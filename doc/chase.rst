@@ -414,8 +414,8 @@ so a different solver latency only moves the figures.
      - words plus 3, one pass at least every 16
    * - last pass's scores and comparison
      - 9
-   * - winner's solver
-     - 42
+   * - winner's solver, evaluator and errata locator
+     - 53
    * - walk
      - words plus one cycle for every second and later position in a word
    * - error values
@@ -431,27 +431,33 @@ straight on to the next codeword's groups, and the next winner is solved while
 the current one is being checked. A codeword occupies the lanes for 4 × 25 =
 100 cycles at n = 1,023 and 4 × 19 = 76 at n = 768, and the winner's solver,
 walk and error values for up to about 100, so neither stage holds up the other
-for long. The winner stage adds about 130 cycles after the last pass.
+for long. The winner stage adds about 150 cycles after the last pass.
 
 The hardest case is four failing codewords of one 4-way block (n = 768). The
 hard result of its last codeword comes about 220 cycles after the block's end,
 the copy of all four stores then takes the 73 rows of the block, and the 16
 passes of 19 cycles follow, so the last search ends about 300 + 16 × 19 + 9 ≈
-650 cycles and the last merge about 780 cycles after the block's end. The
+650 cycles and the last merge about 800 cycles after the block's end. With
+erasures near 2t the lanes take the same time, while the winner stage, which
+also walks and values every erasure, takes about 100 cycles a codeword, so the
+last merge comes about 850 cycles after the block's end. The
 output stage fetches the block's four entries from 1,024 − 73 − ``FETCH_LEAD``
 − 3 cycles after its end, about 935 in the testbench. A burst of four failures
 at I = 1 is easier, because the copies take one codeword's rows each and
 proceed while earlier codewords are searched. Every context is free within
-about 800 cycles of its block's end, so failures of at most four in a row
+about 850 cycles of its block's end, so failures of at most four in a row
 followed by 31 times as many good codewords never find the four contexts busy.
 
-The unit testbench measures both bursts (``dv/units/chase/test_chase_engine.py``,
-cases ``burst_budget`` and ``block_budget``, run by ``make test``). The first
-is four single failures of the longest profile, each split across rows with 8
-idle rows. The second is one 4-way block of four failing codewords that
-starts on the last lane of a row and holds 8 idle rows, so it spans 73 rows,
-with hard results 217 to 220 cycles after its end. The lock column is the last
-cycle in which the testbench accepts a merge.
+The unit testbench measures three bursts (``dv/units/chase/test_chase_engine.py``,
+cases ``burst_budget``, ``block_budget`` and ``erasure_budget``, run by
+``make test``). The first is four single failures of the longest profile, each
+split across rows with 8 idle rows. The second is one 4-way block of four
+failing codewords that starts on the last lane of a row and holds 8 idle rows,
+so it spans 73 rows, with hard results 217 to 220 cycles after its end. The
+third is the same block with erasures in use on every codeword, rho of 28 or
+29 in one to four runs, so that the lanes and the winner solve only 3 or 4
+Forney syndromes. The lock column is the last cycle in which the testbench
+accepts a merge.
 
 .. list-table:: Burst of four single failures, large build, n = 1,023 (``make test``)
    :header-rows: 1
@@ -465,26 +471,26 @@ cycle in which the testbench accepts a merge.
    * - 0
      - 116
      - 154
-     - 303
-     - 439
+     - 306
+     - 454
      - 981
    * - 1
      - 118
      - 164
-     - 374
-     - 510
+     - 377
+     - 537
      - 981
    * - 2
      - 110
      - 172
-     - 444
-     - 582
+     - 447
+     - 621
      - 980
    * - 3
      - 117
      - 180
-     - 515
-     - 654
+     - 518
+     - 676
      - 981
 
 .. list-table:: Four failing codewords of one 4-way block, large build, n = 768 (``make test``)
@@ -500,32 +506,73 @@ cycle in which the testbench accepts a merge.
      - 217
      - 302
      - 391
-     - 522
+     - 534
      - 935
    * - 1
      - 218
      - 302
      - 477
-     - 618
+     - 642
      - 935
    * - 2
      - 219
      - 302
      - 563
-     - 714
+     - 721
      - 935
    * - 3
      - 220
      - 302
      - 649
-     - 781
+     - 800
+     - 935
+
+.. list-table:: Four failing codewords with erasures (rho 28 and 29) of one 4-way block, large build, n = 768, t = 16, eta = 5 (``make test``)
+   :header-rows: 1
+
+   * - Codeword
+     - Hard result
+     - Contributions
+     - Copy done
+     - Search done
+     - Merge
+     - Lock
+   * - 0
+     - 217
+     - 257
+     - 302
+     - 391
+     - 552
+     - 935
+   * - 1
+     - 218
+     - 296
+     - 302
+     - 477
+     - 651
+     - 935
+   * - 2
+     - 219
+     - 335
+     - 302
+     - 563
+     - 749
+     - 935
+   * - 3
+     - 220
+     - 374
+     - 302
+     - 649
+     - 847
      - 935
 
 Each figure counts cycles from the end row of the codeword (first table) or of
-the block (second table). On the small build (eta = 4) the four single
-failures of n = 255 merge the last one 492 cycles after its end, and the
-4-way block of n = 255 merges its last codeword 681 cycles after the block's
-end against a lock at 935.
+the block (second and third tables). The contributions of the four contexts
+are computed one after another, and each is ready well before the lanes reach
+its codeword. On the small build (eta = 4) the four single failures of
+n = 255 merge the last one 543 cycles after its end, the 4-way block of
+n = 255 merges its last codeword 729 cycles after the block's end, and with
+erasures 797 cycles after it, against a lock at 935.
 
 Size parameters
 ---------------
@@ -562,5 +609,7 @@ context, read data at most every other cycle, a start mark on every start row
 read, a lane pass only over a ready context that no copy is writing, the solver
 lanes in lockstep with a reserved slot for every result, at most two codewords
 waiting for the check, and a winner's locator replaced only when the
-error-value pipeline is empty. ``crs_lrs_select_chk`` asserts the fixed latency
+error-value pipeline is empty. Its cover points include a rescue of a codeword
+that uses its erasures and a lane that rejects a candidate for a root on an
+erased offset. ``crs_lrs_select_chk`` asserts the fixed latency
 of a block's first list, the list order and the list bounds.
