@@ -108,12 +108,15 @@ module crs_chase_win
   logic              solved;
   logic              walk_end;
   logic              skip;
+  logic              event_marker_q;
 
-  // a winner is solved once the previous one has left the error-value pipeline,
-  // which frees its locator and evaluator, and two results at most wait for the check
+  // A winner is solved once the previous one has left the errata pipeline, which frees its
+  // polynomials, and at most two results wait for the check. The marker that has just been
+  // picked also blocks, because it is counted in neither yet and two contexts without a
+  // candidate could otherwise go in on successive cycles.
   assign out_front_slot = front_cnt_q[CtxW-1:0];
   assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) &&
-      (forney_markers_q == '0) && (results != 2'd2);
+      (forney_markers_q == '0) && !event_marker_q && (results != 2'd2);
   assign resolve = start && in_ok;
   assign skip = start && !in_ok;
 
@@ -461,7 +464,6 @@ module crs_chase_win
   } tag_t;
 
   logic             event_valid_q;
-  logic             event_marker_q;
   tag_t             event_tag_q;
   logic [BaseW-1:0] event_pos_q;
   logic             event_root_q;
