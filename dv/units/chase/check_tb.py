@@ -1,4 +1,7 @@
-"""Re-syndrome check on its own: changed positions of candidates in, verdicts and corrections out."""
+"""Re-syndrome check on its own: changed positions of candidates in, verdicts and corrections out.
+
+Positions come as error roots, erased symbols, flips or a mix, with their errata values.
+"""
 
 import json
 import os
@@ -107,8 +110,14 @@ class Source:
             elif j == zero_root:
                 cand.events.append(dict(pos=pos, root=1, flip=1, delta=net, value=0))
             else:
-                how = rng.choice(["root", "flip", "both"])
-                if how == "root":
+                hows = ["root", "flip", "both"]
+                if kind in ("erasures", "erased_root", "zero_slope"):
+                    hows += ["erased", "erased"]
+                how = rng.choice(hows)
+                if how == "erased":
+                    cand.events.append(dict(pos=pos, erased=1, flip=0, delta=self._nonzero(),
+                                            value=net))
+                elif how == "root":
                     cand.events.append(dict(pos=pos, root=1, flip=0, delta=self._nonzero(), value=net))
                 elif how == "flip":
                     cand.events.append(dict(pos=pos, root=0, flip=1, delta=net, value=self._nonzero()))
@@ -118,6 +127,23 @@ class Source:
                         value = self._nonzero()
                     cand.events.append(dict(pos=pos, root=1, flip=1, delta=net ^ value, value=value))
 
+        # erasures whose value is zero change nothing and are not listed
+        if kind in ("erasures", "erased_root", "zero_slope"):
+            free = [j for j in range(n) if j not in changes and j != cancel]
+            for j in rng.sample(free, rng.randint(1, 4)):
+                cand.events.append(dict(pos=j + sop_idx, erased=1, flip=0, delta=self._nonzero(),
+                                        value=0))
+            cand.events.sort(key=lambda event: event["pos"])
+        # the net change of a broken position stays as it was
+        broken = False
+        errata = [e for e in cand.events if e.get("root") or e.get("erased")]
+        if kind == "erased_root" and errata:
+            rng.choice(errata).update(root=1, erased=1)
+            broken = True
+        elif kind == "zero_slope" and errata:
+            rng.choice(errata)["zero"] = 1
+            broken = True
+
         # expected verdict from the final word's syndromes
         final = list(recv)
         for j, net in changes.items():
@@ -125,7 +151,8 @@ class Source:
         codeword = not any(FIELD.syndromes(final, n, 2 * t))
         listed = [(j, net) for j, net in sorted(changes.items()) if net]
         cand.overflow = len(listed) > CORR_MAX
-        cand.ok = codeword and not cand.nocand and zero_root is None and not cand.overflow
+        cand.ok = (codeword and not cand.nocand and zero_root is None and not cand.overflow
+                   and not broken)
         cand.corr = listed
         return cand
 
@@ -143,8 +170,8 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
         for name in ("in_ctx_syn", "in_ctx_t", "in_valid", "in_marker",
-                     "in_slot", "in_nocand", "in_pos", "in_root", "in_flip", "in_delta",
-                     "in_value", "in_pop"):
+                     "in_slot", "in_nocand", "in_pos", "in_root", "in_erased", "in_flip",
+                     "in_delta", "in_value", "in_zero", "in_pop"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
@@ -178,7 +205,9 @@ class Bench:
         dut.in_slot.value = slot
         dut.in_nocand.value = step.get("nocand", 0)
         dut.in_pos.value = step.get("pos", self.rng.randrange(1 << 11))
-        dut.in_root.value = step.get("root", self.rng.randrange(2))
+        dut.in_root.value = step.get("root", self.rng.randrange(2) if not step["valid"] else 0)
+        dut.in_erased.value = step.get("erased", self.rng.randrange(2) if not step["valid"] else 0)
+        dut.in_zero.value = step.get("zero", self.rng.randrange(2) if not step["valid"] else 0)
         dut.in_flip.value = step.get("flip", self.rng.randrange(2))
         dut.in_delta.value = step.get("delta", self.rng.randrange(1 << GF_M))
         dut.in_value.value = step.get("value", self.rng.randrange(1 << GF_M))
@@ -241,12 +270,14 @@ async def codewords_and_others(dut):
     rng = random.Random(CFG["SEED"])
     source = Source(rng)
     kinds = ["codeword", "wrong_value", "missing", "extra", "cancel", "zero_root",
-             "nocand", "overflow"]
+             "nocand", "overflow", "erasures", "erased_root", "zero_slope"]
     cands = []
     for t in (1, 2, 8, 15, 16):
         for kind in kinds[:4]:
             cands.append(source.make(kind, t))
-    for _ in range(24):
+    for t in (1, 8, 16):
+        cands.append(source.make("erasures", t))
+    for _ in range(30):
         cands.append(source.make(rng.choice(kinds)))
     rng.shuffle(cands)
     for slot, cand in enumerate(cands):
