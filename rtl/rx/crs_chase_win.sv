@@ -275,7 +275,7 @@ module crs_chase_win
           end
         end
         FRONT_SOLVE: begin
-          if (solved) begin
+          if (bm_done) begin
             state_q <= FRONT_WALK;
           end
         end
@@ -294,10 +294,22 @@ module crs_chase_win
     end
   end
 
-  // evaluator and odd errata terms of the winner
+  // Evaluator and odd errata terms of the winner. The walk starts on the locator alone, and
+  // its picks wait for these two products.
   par_t                         omega_q;
   logic  [TLimit-1:0][GF_M-1:0] psi_q;
+  logic                         polys_ready_q;
   poly_t                        walk_lambda_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      polys_ready_q <= 1'b0;
+    end else if (resolve) begin
+      polys_ready_q <= 1'b0;
+    end else if (solved) begin
+      polys_ready_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (solved) begin
@@ -370,7 +382,7 @@ module crs_chase_win
     if (!rst_n) begin
       row_q  <= '0;
       base_q <= '0;
-    end else if (solved) begin
+    end else if (bm_done) begin
       row_q  <= '0;
       base_q <= '0;
     end else if (load_row) begin
@@ -380,8 +392,8 @@ module crs_chase_win
   end
 
   always_ff @(posedge clk) begin
-    if (solved) begin
-      walk_lambda_q <= keq_lambda[TLimit:0];
+    if (bm_done) begin
+      walk_lambda_q <= bm_lambda[TLimit:0];
     end else if (load_row) begin
       for (int unsigned term = 0; term <= TLimit; term++) begin
         walk_lambda_q[term] <= mul_cols(walk_lambda_q[term], RowStep[term]);
@@ -398,16 +410,18 @@ module crs_chase_win
   logic [  BaseW-1:0]        held_base_q;
   logic [      W-1:0]        rest;
   logic [      W-1:0]        lowest;
+  logic                      held_busy;
   logic                      pick;
   logic                      held_free;
   logic                      marker;
 
-  assign pick = held_valid_q && (held_events_q != '0);
+  assign held_busy = held_valid_q && (held_events_q != '0);
+  assign pick = held_busy && polys_ready_q;
   assign rest = held_events_q & (held_events_q - 1'b1);
   assign lowest = held_events_q & ~rest;
-  assign held_free = !held_valid_q || (rest == '0);
+  assign held_free = !held_busy || (pick && (rest == '0));
   assign load_row = row_avail && held_free;
-  assign marker = ((state_q == FRONT_WALK) && (row_q == in_rows) && !pick) || skip;
+  assign marker = ((state_q == FRONT_WALK) && (row_q == in_rows) && !held_busy) || skip;
   assign walk_end = marker;
 
   always_ff @(posedge clk or negedge rst_n) begin
