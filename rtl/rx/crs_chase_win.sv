@@ -104,8 +104,8 @@ module crs_chase_win
   logic   [     1:0] results;
   logic              start;
   logic              resolve;
-  logic              bm_done;
   logic              solved;
+  logic              products_done;
   logic              walk_end;
   logic              skip;
   logic              event_marker_q;
@@ -168,7 +168,7 @@ module crs_chase_win
       .in_syn      (test_syn),
       .in_t        (in_t),
       .in_ctx      (1'b0),
-      .out_valid_q (bm_done),
+      .out_valid_q (solved),
       .out_lambda_q(bm_lambda),
       .out_omega_q (bm_omega),
       .out_len_q   (bm_len),
@@ -184,13 +184,13 @@ module crs_chase_win
   ) u_omega (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (bm_done),
+      .in_valid    (solved),
       .in_lambda   (bm_lambda),
       .in_len      (bm_len),
       .in_forney   (test_syn),
       .in_t        (in_t),
       .in_ctx      (1'b0),
-      .out_valid_q (solved),
+      .out_valid_q (products_done),
       .out_omega_q (keq_omega),
       .out_lambda_q(keq_lambda),
       .out_len_q   (omega_len),
@@ -205,7 +205,7 @@ module crs_chase_win
   ) u_psi (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (bm_done),
+      .in_valid    (solved),
       .in_lambda   (bm_lambda),
       .in_len      (bm_len),
       .in_forney   (in_gamma[PAR-1:0]),
@@ -275,7 +275,7 @@ module crs_chase_win
           end
         end
         FRONT_SOLVE: begin
-          if (bm_done) begin
+          if (solved) begin
             state_q <= FRONT_WALK;
           end
         end
@@ -306,13 +306,13 @@ module crs_chase_win
       polys_ready_q <= 1'b0;
     end else if (resolve) begin
       polys_ready_q <= 1'b0;
-    end else if (solved) begin
+    end else if (products_done) begin
       polys_ready_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (solved) begin
+    if (products_done) begin
       omega_q <= keq_omega;
       for (int unsigned term = 0; term < TLimit; term++) begin
         psi_q[term] <= psi_product[2*term+1];
@@ -382,7 +382,7 @@ module crs_chase_win
     if (!rst_n) begin
       row_q  <= '0;
       base_q <= '0;
-    end else if (bm_done) begin
+    end else if (solved) begin
       row_q  <= '0;
       base_q <= '0;
     end else if (load_row) begin
@@ -392,7 +392,7 @@ module crs_chase_win
   end
 
   always_ff @(posedge clk) begin
-    if (bm_done) begin
+    if (solved) begin
       walk_lambda_q <= bm_lambda[TLimit:0];
     end else if (load_row) begin
       for (int unsigned term = 0; term <= TLimit; term++) begin
