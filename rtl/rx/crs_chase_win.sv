@@ -109,14 +109,16 @@ module crs_chase_win
   logic              walk_end;
   logic              skip;
   logic              event_marker_q;
+  logic   [     1:0] open_q;
+  logic              taken;
 
   // A winner is solved once the previous one has left the errata pipeline, which frees its
-  // polynomials, and at most two results wait for the check. The marker that has just been
-  // picked also blocks, because it is counted in neither yet and two contexts without a
-  // candidate could otherwise go in on successive cycles.
+  // polynomials, and at most two codewords are past their marker and not yet merged. The
+  // check counts its results only from their arrival, so the markers still inside the errata
+  // pipeline are counted here as well.
   assign out_front_slot = front_cnt_q[CtxW-1:0];
   assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) &&
-      (forney_markers_q == '0) && !event_marker_q && (results != 2'd2);
+      (forney_markers_q == '0) && (open_q != 2'd2) && (results != 2'd2);
   assign resolve = start && in_ok;
   assign skip = start && !in_ok;
 
@@ -550,12 +552,14 @@ module crs_chase_win
       .out_zero_q  (value_zero)
   );
 
-  // markers inside the error-value pipeline
+  // markers inside the errata pipeline, and codewords from their marker to their merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forney_markers_q <= '0;
+      open_q           <= '0;
     end else begin
       forney_markers_q <= forney_markers_q + 2'(event_marker_q) - 2'(value_marker);
+      open_q           <= open_q + 2'(marker) - 2'(taken);
     end
   end
 
@@ -565,7 +569,6 @@ module crs_chase_win
   logic      [      CtxW-1:0] check_slot;
   logic      [CORR_CNT_W-1:0] check_ncorr;
   crs_corr_t [  CORR_MAX-1:0] check_corr;
-  logic                       taken;
 
   crs_chase_check #(
       .GF_M   (GF_M),
