@@ -31,7 +31,7 @@ module crs_chase_win
     input  logic         [ETA_MAX-1:0][ GF_M-1:0]           in_delta,
     input  logic         [      PAR:0][ GF_M-1:0]           in_gamma,
     // verilator lint_off UNUSEDSIGNAL
-    // the hard context is not needed here, and rho goes to the solver once it takes it
+    // the hard context is not needed here
     input  crs_ers_ctx_t                                    in_ers,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -154,8 +154,6 @@ module crs_chase_win
   par_t                       keq_omega;
   par_t                       psi_product;
 
-  // The erasure count of the solver stays zero until crs_bm takes in_rho, so that until then
-  // only words without erasures are solved correctly.
   crs_bm #(
       .GF_M          (GF_M),
       .GF_POLY       (GF_POLY),
@@ -169,6 +167,7 @@ module crs_chase_win
       .in_valid    (resolve),
       .in_syn      (test_syn),
       .in_t        (in_t),
+      .in_rho      (in_ers.ers.rho),
       .in_ctx      (1'b0),
       .out_valid_q (solved),
       .out_lambda_q(bm_lambda),
