@@ -12,7 +12,9 @@ APB4 register block run on ``clk``.
 
    s_axis_rx -> crs_rx_front -+-> crs_delay_buffer ---------------> crs_rx_out -> m_axis_rx
                               |        | confidence rows              ^
-                              +-> crs_syndrome -> crs_bm ->           |
+                              +-> crs_syndrome -> crs_ers_queue ->    |
+                              |     crs_erasure -> crs_bm ->          |
+                              |     crs_key_equation ->               |
                               |        crs_chien_forney -> crs_soft_queue
                               +-> crs_lrs_select -> crs_chase --------^
                               +-> crs_hdr_dec ------------------------^
@@ -69,6 +71,8 @@ per cycle whether a beat was accepted or not.
        an overrun) and the row of its start
    * - ``abort``, ``abort_kind``, ``abort_tag``
      - the codeword open before this row's start was aborted
+   * - ``mark_err``
+     - a burst mark of the row's beat was ignored by the order rules
 
 A block of depth I spans I·n line symbols, and the framing counters, the
 idle-cycle limit and the strobe rules treat it as one codeword. Queue entries
@@ -82,6 +86,41 @@ profile alone. ``front_rx_hard_q`` holds the hard symbols, ``front_rx_conf_q`` t
 ``front_rx_second_q`` the second-best symbols (the hard symbol with its
 least-confident bit inverted, the lowest bit index on a tie).
 
+The burst marks of the input beat are taken by ``crs_rx_marks``, which reads
+the input register and gives the beat's mark bits and marker error in stage 2,
+beside the framing state. The burst state is kept on every accepted beat,
+whatever the codeword, its kind or its profile. ``rst_n`` closes an open burst
+and ``presetn`` does not reach it. Stage 2 also knows which lanes belong to the
+codeword open before the beat and which to the one that the beat starts, so
+each side of a split beat is judged by its own profile. A mark bit acts only on
+a symbol of a codeword whose profile has ``ers_max`` above zero. On a payload
+symbol it becomes an erasure bit, and on a header symbol it sets the
+confidence of every bit of the symbol to 0 in ``front_rx_bitconf_q`` (and in no
+other output). Symbols of an aborted codeword keep their erasure bits, and
+symbols outside every codeword have none. ``crs_rx_runs`` reads the front end's
+own output rows and erasure bits and gives the runs of every payload block
+that ends normally.
+
+.. list-table:: Erasure outputs of ``crs_rx_front``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``front_rx_ers_q``
+     - W bits
+     - erasure bit of each symbol of the row, lane j in bit j, aligned with
+       ``front_rx_hard_q``
+   * - ``front_ers_valid_q``
+     - 1
+     - a block's runs, 7 cycles after the row that ends it
+   * - ``front_ers_ilv_q``
+     - ``ILV_W``
+     - interleave depth of the block
+   * - ``front_ers_cw_q``
+     - ``crs_ers_count_t`` × 4
+     - queue entry, run count, ρ and runs of codeword c in element c
+
 Profile handoff
 ---------------
 
@@ -94,7 +133,18 @@ the pulse, and its own current profile, adopted from the pending register at a
 codeword start or while no codeword is open. After ``rst_n`` a datapath loads
 its current profile from ``regs_*_prof_q`` and clears its pending register
 before its tready rises. Datapaths report ``*_regs_cur_tag_q`` and
-``*_regs_pend_q``.
+``*_regs_pend_q``. Both committed profiles carry ``ers_max``, which only the
+receive side uses.
+
+The counters and ``IRQ_STATUS`` take their events from ``out_regs_evt_q``, the
+status of the beat that ``crs_rx_out`` releases, while ``out_regs_evt_valid_q``
+is high. The end beat of a payload block adds one to ``CNT_ERS`` for each of
+its I codewords whose ``eop_ers`` entry has ``ers_used``, and one to
+``CNT_ERS_DROP`` for each with ``ers_drop``. Any released beat with
+``mark_err`` sets the marker bit.
+The increments of a beat are registered before the 32-bit add. Reads and
+clears take the pending increment into account, so the counters keep the
+timing of the interface specification.
 
 Flops whose outputs cross between the ``rst_n`` and ``presetn`` domains are
 reset by ``rst_edge_n``, a copy of the domain's reset that asserts and releases
@@ -119,45 +169,144 @@ receive side, 1 in the encoder), the first ``SYN_LATENCY`` = 6 stages after
 the block's end row. An abort discards the open block. The encoder uses the
 same module.
 
+``crs_ers_queue`` pairs every syndrome set with the erasure runs of its
+codeword. The runs of a block leave ``crs_rx_runs`` together, 7 cycles after its
+end row, and are queued in codeword order. Each syndrome set is held for
+``SYN_DELAY`` = 2 cycles, which brings even the first set of a block behind its
+runs, and then leaves with the runs at the head of the queue. A set leaves at
+most ``SYN_LATENCY`` + 11·(I − 1) cycles after its end row, and a block of I
+codewords spans at least 11·I rows, so at most seven codewords wait for their
+sets and the queue has eight entries (two when ``ILV_LIMIT`` is 1). The use rule
+of the interface specification is applied as the set leaves. A codeword that
+does not use its erasures continues with ρ = 0 and no runs, so every later unit
+decodes it errors-only, and the outcome travels in the context
+(``crs_ers_ctx_t``) to the descriptor. The unit's latency is 3 cycles.
+
+``crs_erasure`` takes the syndromes with ρ and up to four runs of erased
+offsets, and gives the erasure locator Γ(x) and the Forney syndromes
+T(x) = Γ(x)·S(x) mod x^2t. A pipelined exponentiator gives the first locator
+α^(n−1−j) of each run and a constant multiplication by α^−1 the next ones, and
+every step multiplies both Γ and T by (1 + X·x). The 33 steps are folded into
+three stages of 11, so the unit takes a codeword every 11 cycles at any ρ up to
+32, with a fixed latency of 36 cycles, and a codeword whose erasures are not
+used leaves with Γ = 1 and T = S. The top sizes it for 2·``T_LIMIT`` + 1 steps
+in stages of at most 11.
+
 ``crs_bm`` is an inversionless Berlekamp-Massey solver folded into ``STAGES``
 stages of ``ITER_PER_STAGE`` iterations, which accepts one codeword every
-``ITER_PER_STAGE`` cycles. It runs 2t iterations on S_0 to S_{2t-1} and returns
-the error locator Lambda (scaled by a nonzero constant), the evaluator
-Omega = S·Lambda mod x^(2t) with the same scale, and the register length L, at
-a fixed latency of at most ``BM_LATENCY_MAX``.
+``ITER_PER_STAGE`` cycles. It takes T with ρ (``in_rho``), runs 2t − ρ
+iterations on T_ρ to T_{2t−1}, and returns the error locator Lambda (scaled by
+a nonzero constant) and the register length L, at a fixed latency of at most
+``BM_LATENCY_MAX`` (42 cycles at t = 16). An unused iteration only shifts the
+array, so Lambda leaves at the same cells for every ρ. With ρ = 0 it runs the
+2t iterations on S of errors-only decoding. L is returned as the solver found
+it, so a length that differs from the degree of Lambda reaches the root search.
+The unit also multiplies out Omega = S·Lambda mod x^(2t) from the low terms of
+its input, which the Chase lanes use. The hard path carries Γ and T through the
+solver's context instead.
 
-``crs_chien_forney`` delays the front-end marks by ``HARD_LATENCY`` = 168 cycles
-and replays each payload block's rows. The I solver results of a block are
-gathered before its start row is replayed, and the one that belongs to a
-replayed start has a ``start_row`` equal to the row, so aborted blocks, which
-have none, are skipped. Two banks of W evaluators take the closing and the
+``crs_key_equation`` multiplies out the evaluator Ω(x) = Λ(x)·T(x) mod x^2t from
+the full T, because a solver loaded with T_ρ to T_2t−1 alone cannot give the
+low-order terms that the erasure values need. Its 408 products at t = 16 are
+folded over 11 cycles on 38 multipliers, with a fixed latency of
+``KEY_EQ_LATENCY`` = 12 cycles. Its outputs go to the root search as
+``keq_chien_*``: Λ, L, Ω and Γ, each zero above 2·``T_LIMIT`` terms, and the
+context.
+
+``crs_chien_forney`` delays the front-end marks by ``HARD_LATENCY`` = 216
+cycles and replays each payload block's rows. It takes the results of
+``crs_key_equation`` (Λ, L, Ω, Γ and the erasure context). The I locators of a
+block are gathered before its start row is replayed, and the one that belongs
+to a replayed start has a ``start_row`` equal to the row, so aborted blocks,
+which have none, are skipped. Two banks of W evaluators take the closing and the
 opening block of a row, each with its lanes arranged by phase as in
 ``crs_syndrome``, and each quarter of a bank is fed the locator of one phase.
 Up to 2I locators are therefore live in a split row, and every locator steps by
 alpha^(k·W/I) a row. The location of the symbol at offset j of a codeword is
-alpha^(n-1-j) and the error value is X^(1-FCR) Omega(X^-1) / Lambda'(X^-1).
-The codeword fails when L > t, deg Lambda differs from L, the number of roots
-at offsets 0 to n−1 of the codeword differs from deg Lambda, or an error value
-or Lambda'(X^-1) is zero. The result is written to the codeword's queue entry
-as a ``crs_desc_t`` with corrections as offsets in the codeword's own symbols,
-one write per codeword in codeword order, within 220 cycles of the block's end
-row. The unit parameter ``T_LIMIT`` (default ``T_MAX`` = 16) bounds the locator
-terms that the unit stores and evaluates and the corrections that it keeps per
-codeword. A build with a smaller value fails every locator of a higher degree.
-The top passes its own ``T_LIMIT``. Three more unit parameters, each with the
-shipped value as its default, size the unit for its layout and for the reduced
-build of the gate-level checks (Implementation, section Gate-level checks):
+alpha^(n-1-j).
+
+The roots of a row are compacted into a root queue and land in slots kept by
+codeword tag, in offset order. Tags are given in codeword order, so the oldest
+open codeword sends its roots to ``crs_chien_errata`` as they land, three a
+cycle while the errata unit's root queue has room, and closes with an end
+strobe after its end row. ``crs_chien_errata`` takes Ω, Γ, Λ and the erasures
+of each codeword straight from the key-equation stage and returns the value at
+every erasure and error root. A codeword fails when L differs from the degree
+of Λ, when 2·deg Λ + ρ exceeds 2t, when the number of roots at offsets 0 to n−1
+differs from deg Λ, or when ``crs_chien_errata`` raises one of its flags. The
+first two rules are decided when the locator arrives, and such a codeword is
+given no roots. The result is written to the codeword's queue entry as a
+``crs_desc_t`` with the erasure flags of the codeword and its nonzero values as
+corrections, erasures first, each as an offset in the codeword's own symbols.
+A zero value at an erasure is left out, so ``ncorr`` counts the changed
+symbols. Writes leave one per codeword in codeword order, never in consecutive
+cycles.
+
+.. list-table:: Queue write after the block's end row, ``HARD_LATENCY`` = 216 (``make test``, ``test_chien_forney_*.py``)
+   :header-rows: 1
+
+   * - Traffic
+     - Large build
+     - Small build
+   * - single codewords, any error pattern
+     - 265 to 269 cycles
+     - 259 to 266 cycles
+   * - 4-way blocks of 2t errata positions a codeword
+     - 289 cycles
+     - 289 cycles
+   * - blocks of changing depth back to back, t errors a codeword
+     - 300 cycles
+     - 283 cycles
+
+The bench accepts writes up to 300 cycles after the end row.
+
+The unit parameter ``T_LIMIT`` (default ``T_MAX`` = 16) bounds the locator
+terms that the unit stores and evaluates, the Ω and Γ terms that the errata
+unit takes (2·``T_LIMIT``) and the corrections that it keeps per codeword. A
+build with a smaller value fails every locator of a higher degree and every
+codeword whose ρ + deg Λ exceeds 2·``T_LIMIT``. The top passes its own
+``T_LIMIT``. Three more unit parameters, each with the shipped value as its
+default, size the unit for its layout and for the reduced build of the
+gate-level checks (Implementation, section Gate-level checks):
 ``REPLAY_LATENCY`` (default ``HARD_LATENCY``, ``CHIEN_REPLAY`` of the top) sets
 how far the replay runs behind the marks, ``TAGS`` (default 16, ``CHIEN_TAGS``)
-the codewords in flight between their start and their queue write, and
-``PICKS`` (default 2, ``CHIEN_PICKS``) the roots that enter the inverters a
-cycle. The unit stops elaboration when ``PICKS`` roots a cycle cannot take
-``T_LIMIT`` roots every 11 cycles, and the top when the replay or the tags
-cannot serve its limits (Implementation, section Gate-level checks).
+the codewords in flight between their start and their last root, and ``PICKS``
+(default 2, ``CHIEN_PICKS``) the roots that leave the root queue a cycle. The
+errata unit holds the codewords between their key-equation result and their
+first errata position, 32 at the default ``REPLAY_LATENCY`` and 16 at 64. The
+unit stops elaboration when ``PICKS`` roots a cycle cannot take ``T_LIMIT``
+roots every 11 cycles, and the top when the replay or the tags cannot serve its
+limits (Implementation, section Gate-level checks).
 
-``HARD_LATENCY`` covers the slowest block: 72 rows from its start row to its
-end row (65 beats and 8 idle cycles), 39 cycles until its fourth syndrome set
-leaves, 44 for the solver and 8 for the start values, 163 in all.
+``HARD_LATENCY`` covers the slowest block, a 4-way block of 65 beats and 8 idle
+cycles, from its start row to the start values of its last codeword.
+
+.. list-table:: Hard-path latency of the slowest block
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - start row to end row
+     - 72
+   * - end row to the fourth syndrome set
+     - 39
+   * - erasure queue
+     - 3
+   * - erasure unit
+     - 36
+   * - solver
+     - 42
+   * - evaluator
+     - 12
+   * - start values of the root search
+     - 8
+   * - total, against ``HARD_LATENCY`` = 216
+     - 212
+
+The top stops elaboration when ``CHIEN_REPLAY`` is below this total for its own
+limits. The reduced build of the gate-level checks needs 78 rows (24 rows of a
+codeword of 63 symbols, 6 to its syndromes, 3, 12 in an erasure unit of nine
+steps, 13 in a one-stage solver, 12 and 8) and replays 80.
 
 Delay buffer, soft queue and output
 -----------------------------------
@@ -190,13 +339,35 @@ merges. A merge that meets a fetched entry, in the same cycle or later, is
 dropped, and a fetch of an entry whose soft work was claimed and never merged
 reports a timeout.
 
-The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 21)
+The parameter ``CORR_LIMIT`` of ``crs_soft_queue`` (default ``CORR_MAX``, 37)
 clears the corrections above it in every word the queue stores or returns. A
 header mask shares those bits and is cut with them. The top passes
-``CORR_MAX`` when ``T_LIMIT`` is 16. Below that it passes ``T_LIMIT`` +
-``ETA_MAX``, the most that a rescue changes, or the corrections that a mask of
-``HDR_BITS`` bits fills when they are more, so no word of such a build is cut.
-Only the layout of the unit alone cuts corrections and masks.
+``CORR_MAX`` when ``T_LIMIT`` is 16. Below that it passes 2·``T_LIMIT`` +
+``ETA_MAX``, the most that a Chase decode with erasures changes, or the
+corrections that a mask of ``HDR_BITS`` bits fills when they are more, so no
+word of such a build is cut. Only the layout of the unit alone cuts
+corrections and masks.
+
+The RAM stores the descriptor fields above the corrections, the first
+``CORR_LIMIT`` corrections and, when these do not reach it, the 9-bit count of
+a header, so its width and its number of ``fakeram7_256x256`` columns follow
+``CORR_LIMIT``.
+
+.. list-table:: Descriptor RAM width
+   :header-rows: 1
+
+   * - ``CORR_LIMIT``
+     - Word
+     - Macro columns
+   * - 37 (large and small builds)
+     - 798 bits
+     - 4
+   * - 9 (reduced build, t = 4)
+     - 247 bits
+     - 1
+   * - 4 (layout of the unit alone)
+     - 147 bits
+     - 1
 
 ``crs_rx_out`` reads rows ``OUT_LATENCY`` = 8 stages before they leave. Rows
 arrive one a cycle, so the distance between the row in hand and an entry's
@@ -221,12 +392,23 @@ two codewords only, as it does for single codewords. The end row carries
 codeword 0's status in the base fields and the others in ``eop_slot``. An
 abort reports the open block's kind, tag and depth.
 
+The erasure flags of codeword c of an ending payload block are copied to
+``eop_ers`` entry c from its descriptor, whatever its status, so that a
+codeword released with ``uncorr``, ``rescued`` or ``timeout`` keeps them.
+Headers, overruns and entries at or above I report none. ``mark_err`` of each
+beat is taken from the row's sideband, where the delay buffer carried it from
+the front end.
+
 The parameter ``CORR_LIMIT`` of ``crs_rx_out`` sets how many corrections of a
-descriptor are applied, and its default is ``CORR_MAX`` (21), every correction
+descriptor are applied, and its default is ``CORR_MAX`` (37), every correction
 a descriptor can hold. The top passes the value of ``crs_soft_queue``. A
 codeword with more corrections, which only the layout of the unit alone can
 receive, is patched at its first ``CORR_LIMIT`` corrections and still reports
-its full count.
+its full count. The corrections do not change the fetch schedule. Every lane
+compares its lane index with 2·``CORR_LIMIT`` corrections in stage 5 (74 at
+37) and XORs the hits, and the offsets of every correction are placed in stage
+4 in parallel, so a row takes all corrections of the 2·I codewords that it can
+hold in one cycle.
 
 Soft decoders
 -------------
@@ -234,7 +416,14 @@ Soft decoders
 ``crs_lrs_select`` streams every payload codeword and delivers its ETA_MAX
 least-reliable symbols six cycles after the end row. It keeps one list per
 codeword slot for the block that closes in a row and for the one that opens,
-``SLOTS`` slots each (default ``ILV_MAX``, 4). The top sets ``SLOTS`` from
+``SLOTS`` slots each (default ``ILV_MAX``, 4). Each list is kept twice, once
+over every symbol (``lrs_chase_list_q``) and once over the symbols whose mark
+bit in ``front_lrs_ers_q`` is clear (``lrs_chase_clean_q``), and both leave
+with the same strobe and entry. The list over every symbol is the least
+reliable of the unmarked and the marked list of the specification, so the
+marked list is not kept on its own. The two selections share the row decode
+and the lane masks and double the rank, pick and list stages. An unmarked
+list that finds fewer than ETA_MAX symbols ends in zero entries. The top sets ``SLOTS`` from
 ``ILV_LIMIT``, and a build with fewer slots supports interleave depths up to
 ``SLOTS`` only.
 
@@ -302,45 +491,37 @@ Erasure units
 
 Errors-and-erasures decoding (interface specification, section
 Errors-and-erasures decoding) adds units to the front end and the hard path.
-Those below are written and tested on their own benches, and none is
-instantiated yet.
+Each is tested on its own bench. ``crs_rx_marks`` and ``crs_rx_runs`` are
+instantiated in ``crs_rx_front`` (see Receive front end).
 
-``crs_rx_marks`` will sit in the front end beside the input register. It keeps
+``crs_rx_marks`` reads the front end's input register. It keeps
 the burst state on every accepted beat and turns the beat's start and end
 marks into one mark bit per symbol, one cycle later, with a marker-error flag
 for each mark that the order rules ignore. Each lane compares its index with
 the start and the end index in parallel, so no lane waits on another.
 
-``crs_erasure`` will sit between the syndrome queue and ``crs_bm``. It takes a
-codeword's syndromes with ρ and up to four runs of erased offsets, and gives
-the erasure locator Γ(x) and the Forney syndromes T(x) = Γ(x)·S(x) mod x^2t. A
-pipelined exponentiator gives the first locator α^(n−1−j) of each run and a
-constant multiplication by α^−1 the next ones, and every step multiplies both
-Γ and T by (1 + X·x). The 33 steps are folded into three stages of 11, so the
-unit takes a codeword every 11 cycles at any ρ up to 32, with a fixed latency
-of 36 cycles, and a codeword whose erasures are not used leaves with Γ = 1 and
-T = S. ``crs_key_equation`` will follow the solver and multiply out the
-evaluator Ω(x) = Λ(x)·T(x) mod x^2t from the full T, because a solver loaded
-with T_ρ to T_2t−1 alone cannot give the low-order terms that the erasure
-values need. Its 408 products at t = 16 are folded over 11 cycles on 38
-multipliers, with a fixed latency of 12 cycles.
+``crs_erasure`` and ``crs_key_equation`` sit on the hard path between the
+erasure queue and the root search (section Hard decode).
 
 ``crs_rx_runs`` gives ``crs_erasure`` the runs that it takes with each
-codeword's syndromes, and will sit in ``crs_rx_front`` beside the syndrome
-queue. Every accepted beat brings one mark bit per symbol with the beat's framing
-marks. The lanes are placed as in ``crs_syndrome``, so that the symbols of one
-codeword fill a segment of W/I positions in the codeword's own order, once
-under the depth of the block that closes in the beat and once under that of
-the block that opens. A span of positions is summarized by its marked count,
-its run count and its first ``ERS_RUNS`` runs. Two adjacent summaries are
-joined by adding their counts, and when the first ends on a marked symbol and
-the second starts on one, its last run is extended by the second's first run.
-Sixteen leaves of W/16 positions are joined pairwise in three stages, to
-quarters, to halves when I is 1 or 2, and to the whole beat when I is 1. The
-next stage selects each codeword's segment and turns its run starts into
-offsets in the codeword, and the last joins it to the codeword's tally, which
-an idle cycle leaves as it is. A block start replaces the tallies of the block
-before it, so both blocks of a split beat are counted.
+codeword's syndromes, and reads the output rows of ``crs_rx_front``. Every
+accepted beat brings one erasure bit per symbol with the beat's framing marks.
+The lanes are placed as in ``crs_syndrome``, so that the symbols of one codeword
+fill a segment of W/I positions in the codeword's own order, once under the
+depth of the block that closes in the beat and once under that of the block that
+opens. A span of positions is summarized by its marked count, its run count and
+its first ``ERS_RUNS`` runs. Two adjacent summaries are joined by adding their
+counts, and when the first ends on a marked symbol and the second starts on one,
+its last run is extended by the second's first run. The beat is cut into eight
+parts of W/8 positions, or four parts of W/4 when W is not a multiple of 8 (W =
+4 in the reduced build). A part of even width is joined from two leaves, each
+summarized symbol by symbol. Eight parts are joined pairwise to quarters, and
+four parts already are quarters. The next two stages join the quarters to halves
+when I is 1 or 2, and the halves to the whole beat when I is 1. The next stage
+selects each codeword's segment and turns its run starts into offsets in the
+codeword, and the last joins it to the codeword's tally, which an idle cycle
+leaves as it is. A block start replaces the tallies of the block before it, so
+both blocks of a split beat are counted.
 
 ρ, every run length and the run count saturate one above what any codeword can
 use (33 marked symbols and five runs), so that the use rule can be applied
@@ -363,7 +544,7 @@ rejected strobes give no result.
    * - ``in_ers``
      - in
      - W bits
-     - mark bit of each symbol of the beat, lane 0 in bit 0
+     - erasure bit of each symbol of the beat, lane 0 in bit 0
    * - ``out_valid_q``
      - out
      - 1
@@ -381,10 +562,10 @@ The results leave one cycle after the syndrome set of codeword 0 leaves
 ``crs_syndrome`` at its shortest, so the path that pairs them will delay the
 syndromes by at least one cycle.
 
-``crs_chien_errata`` will sit in ``crs_chien_forney`` after the root search and
-give the value at every errata position of a codeword, its error roots and its
+``crs_chien_errata`` sits in ``crs_chien_forney`` after the root search and
+gives the value at every errata position of a codeword, its error roots and its
 erasures. A codeword's Ω, Λ, Γ, runs, n and t are loaded once, and its error
-roots follow as the root search finds them, up to two a cycle, in codeword
+roots follow as the root search finds them, up to ``ROOTS`` a cycle, in codeword
 order and closed by an end strobe. The unit issues the erasures of the oldest
 codeword from its runs first and its roots after them, up to three positions a
 cycle and at most 2t a codeword, so the 32 positions of a codeword at t = 16
@@ -422,7 +603,10 @@ cycles while its roots arrive.
 
 Results leave in codeword order, up to three positions a cycle with their
 offset, an erasure bit and the value, and a codeword's flags leave with its
-last positions. A position whose Ψ' is zero is given the value zero. A zero
+last positions. A codeword never finishes its issue in the cycle after another,
+so the flags of two codewords are at least two cycles apart. The unit has no
+hold on its root input, and reports the roots that it takes from its root queue
+each cycle (``out_root_taken_q``) so that the sender can keep count of the room. A position whose Ψ' is zero is given the value zero. A zero
 value at an erasure is normal and raises no flag.
 
 .. list-table:: Failure flags of ``crs_chien_errata``
@@ -443,8 +627,9 @@ value at an erasure is normal and raises no flag.
 The other rules of the specification (L against the degree of Λ, the degree
 bound and the root count) stay with the root search, which counts the roots.
 With interleaving the root search finds the roots of a block's codewords mixed
-in row order, so they will have to be regrouped by codeword ahead of this
-unit.
+in row order, so ``crs_chien_roots`` regroups them by codeword tag ahead of this
+unit. Within ``crs_chien_forney`` no codeword has more than 2t positions, so
+``excess`` is never raised there.
 
 Memories
 --------
@@ -462,7 +647,7 @@ Memories
      - 512 words of two rows of 2·W + 32 bits
      - ``crs_ram_sp``
    * - soft-queue descriptors
-     - 256 words of 512 bits
+     - 256 words of 798 bits at ``CORR_LIMIT`` 37
      - ``crs_ram_sp``
    * - encoder delay line
      - 256 words of two beats (32 used)

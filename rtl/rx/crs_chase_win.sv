@@ -31,7 +31,7 @@ module crs_chase_win
     input  logic         [ETA_MAX-1:0][ GF_M-1:0]           in_delta,
     input  logic         [      PAR:0][ GF_M-1:0]           in_gamma,
     // verilator lint_off UNUSEDSIGNAL
-    // the hard context is not needed here, and rho goes to the solver once it takes it
+    // the hard context is not needed here
     input  crs_ers_ctx_t                                    in_ers,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -104,19 +104,21 @@ module crs_chase_win
   logic   [     1:0] results;
   logic              start;
   logic              resolve;
-  logic              bm_done;
   logic              solved;
+  logic              products_done;
   logic              walk_end;
   logic              skip;
   logic              event_marker_q;
+  logic   [     1:0] open_q;
+  logic              taken;
 
   // A winner is solved once the previous one has left the errata pipeline, which frees its
-  // polynomials, and at most two results wait for the check. The marker that has just been
-  // picked also blocks, because it is counted in neither yet and two contexts without a
-  // candidate could otherwise go in on successive cycles.
+  // polynomials, and at most two codewords are past their marker and not yet merged. The
+  // check counts its results only from their arrival, so the markers still inside the errata
+  // pipeline are counted here as well.
   assign out_front_slot = front_cnt_q[CtxW-1:0];
   assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) &&
-      (forney_markers_q == '0) && !event_marker_q && (results != 2'd2);
+      (forney_markers_q == '0) && (open_q != 2'd2) && (results != 2'd2);
   assign resolve = start && in_ok;
   assign skip = start && !in_ok;
 
@@ -152,8 +154,6 @@ module crs_chase_win
   par_t                       keq_omega;
   par_t                       psi_product;
 
-  // The erasure count of the solver stays zero until crs_bm takes in_rho, so that until then
-  // only words without erasures are solved correctly.
   crs_bm #(
       .GF_M          (GF_M),
       .GF_POLY       (GF_POLY),
@@ -167,8 +167,9 @@ module crs_chase_win
       .in_valid    (resolve),
       .in_syn      (test_syn),
       .in_t        (in_t),
+      .in_rho      (in_ers.ers.rho),
       .in_ctx      (1'b0),
-      .out_valid_q (bm_done),
+      .out_valid_q (solved),
       .out_lambda_q(bm_lambda),
       .out_omega_q (bm_omega),
       .out_len_q   (bm_len),
@@ -184,13 +185,13 @@ module crs_chase_win
   ) u_omega (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (bm_done),
+      .in_valid    (solved),
       .in_lambda   (bm_lambda),
       .in_len      (bm_len),
       .in_forney   (test_syn),
       .in_t        (in_t),
       .in_ctx      (1'b0),
-      .out_valid_q (solved),
+      .out_valid_q (products_done),
       .out_omega_q (keq_omega),
       .out_lambda_q(keq_lambda),
       .out_len_q   (omega_len),
@@ -205,7 +206,7 @@ module crs_chase_win
   ) u_psi (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (bm_done),
+      .in_valid    (solved),
       .in_lambda   (bm_lambda),
       .in_len      (bm_len),
       .in_forney   (in_gamma[PAR-1:0]),
@@ -275,7 +276,7 @@ module crs_chase_win
           end
         end
         FRONT_SOLVE: begin
-          if (bm_done) begin
+          if (solved) begin
             state_q <= FRONT_WALK;
           end
         end
@@ -306,13 +307,13 @@ module crs_chase_win
       polys_ready_q <= 1'b0;
     end else if (resolve) begin
       polys_ready_q <= 1'b0;
-    end else if (solved) begin
+    end else if (products_done) begin
       polys_ready_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (solved) begin
+    if (products_done) begin
       omega_q <= keq_omega;
       for (int unsigned term = 0; term < TLimit; term++) begin
         psi_q[term] <= psi_product[2*term+1];
@@ -382,7 +383,7 @@ module crs_chase_win
     if (!rst_n) begin
       row_q  <= '0;
       base_q <= '0;
-    end else if (bm_done) begin
+    end else if (solved) begin
       row_q  <= '0;
       base_q <= '0;
     end else if (load_row) begin
@@ -392,7 +393,7 @@ module crs_chase_win
   end
 
   always_ff @(posedge clk) begin
-    if (bm_done) begin
+    if (solved) begin
       walk_lambda_q <= bm_lambda[TLimit:0];
     end else if (load_row) begin
       for (int unsigned term = 0; term <= TLimit; term++) begin
@@ -550,12 +551,14 @@ module crs_chase_win
       .out_zero_q  (value_zero)
   );
 
-  // markers inside the error-value pipeline
+  // markers inside the errata pipeline, and codewords from their marker to their merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forney_markers_q <= '0;
+      open_q           <= '0;
     end else begin
       forney_markers_q <= forney_markers_q + 2'(event_marker_q) - 2'(value_marker);
+      open_q           <= open_q + 2'(marker) - 2'(taken);
     end
   end
 
@@ -565,7 +568,6 @@ module crs_chase_win
   logic      [      CtxW-1:0] check_slot;
   logic      [CORR_CNT_W-1:0] check_ncorr;
   crs_corr_t [  CORR_MAX-1:0] check_corr;
-  logic                       taken;
 
   crs_chase_check #(
       .GF_M   (GF_M),
