@@ -79,8 +79,8 @@ module crs_chase_chk
     input logic [1:0] result_count_q,
     input logic       result_push,
     input logic [1:0] forney_markers_q,
-    input logic       winner_bm_done,
     input logic       winner_solved,
+    input logic       winner_products,
     input logic       winner_solving,
 
     // candidate tree
@@ -279,11 +279,11 @@ module crs_chase_chk
   // locator from the products that follow it
   locator_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      winner_bm_done |-> winner_solving && (forney_markers_q == '0));
+      winner_solved |-> winner_solving && (forney_markers_q == '0));
 
   products_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      winner_solved |-> (forney_markers_q == '0));
+      winner_products |-> (forney_markers_q == '0));
 
   // cover points
   function automatic logic tie(input logic [CandW-1:0] first, input logic [CandW-1:0] second);
@@ -400,8 +400,8 @@ bind crs_chase crs_chase_chk #(
     .result_count_q              (u_win.results),
     .result_push                 (u_win.value_marker),
     .forney_markers_q            (u_win.forney_markers_q),
-    .winner_bm_done              (u_win.bm_done),
     .winner_solved               (u_win.solved),
+    .winner_products             (u_win.products_done),
     .winner_solving              (u_win.state_q == 2'd1),
     .lane_valid_first            (u_lanes.lane_valid[0]),
     .tree_valid_s1               (u_lanes.tree_valid_s1),
