@@ -430,23 +430,23 @@ next codeword run during the current codeword's lane passes, the lanes go
 straight on to the next codeword's groups, and the next winner is solved while
 the current one is being checked. A codeword occupies the lanes for 4 × 25 =
 100 cycles at n = 1,023 and 4 × 19 = 76 at n = 768. The winner's solver,
-walk and errata values take about 105 cycles a codeword without erasures and
-about 125 with erasures near 2t, so in a burst the winner stage sets the pace
+walk and errata values take about 80 cycles a codeword without erasures and
+about 95 with erasures near 2t, so in a burst the winner stage sets the pace
 of the merges. It adds about 150 cycles after the last pass.
 
 The hardest case is four failing codewords of one 4-way block (n = 768). The
 hard result of its last codeword comes about 220 cycles after the block's end,
 the copy of all four stores then takes the 73 rows of the block, and the 16
 passes of 19 cycles follow, so the last search ends about 300 + 16 × 19 + 9 ≈
-650 cycles and the last merge about 850 cycles after the block's end. With
+650 cycles and the last merge about 800 cycles after the block's end. With
 erasures near 2t the lanes take the same time, while the winner stage, which
 also walks and values every erasure, is slower, so the last merge comes about
-925 cycles after the block's end, 12 cycles before the lock. The
+840 cycles after the block's end, about 100 cycles before the lock. The
 output stage fetches the block's four entries from 1,024 − 73 − ``FETCH_LEAD``
 − 3 cycles after its end, about 935 in the testbench. A burst of four failures
 at I = 1 is easier, because the copies take one codeword's rows each and
 proceed while earlier codewords are searched. Every context is free within
-about 925 cycles of its block's end, so failures of at most four in a row
+about 840 cycles of its block's end, so failures of at most four in a row
 followed by 31 times as many good codewords never find the four contexts busy.
 
 The unit testbench measures three bursts (``dv/units/chase/test_chase_engine.py``,
@@ -491,7 +491,7 @@ accepts a merge.
      - 117
      - 180
      - 518
-     - 700
+     - 671
      - 981
 
 .. list-table:: Four failing codewords of one 4-way block, large build, n = 768 (``make test``)
@@ -519,13 +519,13 @@ accepts a merge.
      - 219
      - 302
      - 563
-     - 745
+     - 716
      - 935
    * - 3
      - 220
      - 302
      - 649
-     - 852
+     - 794
      - 935
 
 .. list-table:: Four failing codewords with erasures (rho 28 and 29) of one 4-way block, large build, n = 768, t = 16, eta = 5 (``make test``)
@@ -550,30 +550,30 @@ accepts a merge.
      - 296
      - 302
      - 477
-     - 675
+     - 646
      - 935
    * - 2
      - 219
      - 335
      - 302
      - 563
-     - 798
+     - 740
      - 935
    * - 3
      - 220
      - 374
      - 302
      - 649
-     - 923
+     - 836
      - 935
 
 Each figure counts cycles from the end row of the codeword (first table) or of
 the block (second and third tables). The contributions of the four contexts
 are computed one after another, and each is ready well before the lanes reach
 its codeword. On the small build (eta = 4) the four single failures of
-n = 255 merge the last one 618 cycles after its end, the 4-way block of
-n = 255 merges its last codeword 804 cycles after the block's end, and with
-erasures 868 cycles after it, against a lock at 935.
+n = 255 merge the last one 537 cycles after its end, the 4-way block of
+n = 255 merges its last codeword 723 cycles after the block's end, and with
+erasures 787 cycles after it, against a lock at 935.
 
 Size parameters
 ---------------
