@@ -28,6 +28,8 @@ module crs_chase_chk
     input logic [QIDX_W-1:0] chase_queue_claim_entry_q,
     input logic              chase_queue_merge_valid_q,
     input logic [QIDX_W-1:0] chase_queue_merge_entry_q,
+    input logic              chase_queue_merge_rescued_q,
+    input logic              chase_queue_merge_ers_used_q,
     input logic              queue_chase_merge_ack_q,
     input logic              queue_chase_merge_drop_q,
     input logic              delay_chase_rd_valid_q,
@@ -68,6 +70,7 @@ module crs_chase_chk
     input logic [CONTEXTS-1:0] fill_ctx,
     input logic [         7:0] bm_valid,
     input logic [         7:0] lane_valid,
+    input logic [         7:0] lane_erased,
     input logic [         1:0] reserved_q,
     input logic [         1:0] filled_q,
     input logic                bm_done,
@@ -77,6 +80,7 @@ module crs_chase_chk
     input logic       result_push,
     input logic [1:0] forney_markers_q,
     input logic       winner_solved,
+    input logic       winner_products,
     input logic       winner_solving,
 
     // candidate tree
@@ -271,9 +275,15 @@ module crs_chase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       result_push |-> (result_count_q < 2'd2));
 
+  // the walk takes its locator from the solver, and the picks take the evaluator and errata
+  // locator from the products that follow it
   locator_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       winner_solved |-> winner_solving && (forney_markers_q == '0));
+
+  products_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      winner_products |-> (forney_markers_q == '0));
 
   // cover points
   function automatic logic tie(input logic [CandW-1:0] first, input logic [CandW-1:0] second);
@@ -319,6 +329,14 @@ module crs_chase_chk
       hard_valid_s1 && alloc && (hard_ilv_s1 == ILV_W'(2)) && (hard_slot_s1 == SLOT_W'(3)) &&
       (block_taken_before == (SLOT_W + 1)'(3)));
 
+  cp_rescue_with_erasures :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      chase_queue_merge_valid_q && chase_queue_merge_rescued_q && chase_queue_merge_ers_used_q);
+
+  cp_lane_erased_root :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lane_valid[0] && (lane_erased != '0));
+
   cp_reset_full_queue :
   cover property (@(posedge clk) reset_seen && !rst_n && ctxs_full_q);
 
@@ -330,65 +348,69 @@ bind crs_chase crs_chase_chk #(
     .CONTEXTS  (CONTEXTS),
     .LANES     (LANES)
 ) u_crs_chase_chk (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .chien_chase_valid_q      (chien_chase_valid_q),
-    .chien_chase_entry_q      (chien_chase_entry_q),
-    .chien_chase_desc_q       (chien_chase_desc_q),
-    .chase_queue_claim_valid_q(chase_queue_claim_valid_q),
-    .chase_queue_claim_entry_q(chase_queue_claim_entry_q),
-    .chase_queue_merge_valid_q(chase_queue_merge_valid_q),
-    .chase_queue_merge_entry_q(chase_queue_merge_q.entry),
-    .queue_chase_merge_ack_q  (queue_chase_merge_ack_q),
-    .queue_chase_merge_drop_q (queue_chase_merge_drop_q),
-    .delay_chase_rd_valid_q   (delay_chase_rd_valid_q),
-    .syn_fifo_push            (syn_fifo_push),
-    .lrs_fifo_push            (lrs_fifo_push),
-    .fifo_pop                 (fifo_pop),
-    .syn_count_q              (syn_count_q),
-    .lrs_count_q              (lrs_count_q),
-    .hard_valid_s1            (hard_valid_s1),
-    .hard_entry_s1            (hard_entry_s1),
-    .hard_slot_s1             (syn_head.ctx.slot),
-    .hard_ilv_s1              (syn_head.ctx.prof.ilv),
-    .syn_head_entry           (syn_head.ctx.entry),
-    .lrs_head_entry           (lrs_head.entry),
-    .alloc                    (alloc),
-    .drop                     (drop),
-    .alloc_cnt_q              (alloc_cnt_q),
-    .pre_cnt_q                (pre_cnt_q),
-    .lane_cnt_q               (lane_cnt_q),
-    .done_cnt_q               (done_cnt_q),
-    .win_done                 (win_done),
-    .closed_cnt_q             (closed_cnt_q),
-    .fill_cnt_q               (fill_cnt_q),
-    .reader_busy              (reader_busy),
-    .reader_start             (fill_start),
-    .row_start                (u_rows.row_start),
-    .row_start_sop            (u_rows.row_side.sop),
-    .pass_grant               (pass_grant),
-    .pass_stored              (ctx_stored_q),
-    .pass_slot                (pass_slot),
-    .fill_busy                (fill_busy_q),
-    .fill_ctx                 (fill_ctx_q),
-    .bm_valid                 (u_lanes.bm_valid),
-    .lane_valid               (u_lanes.lane_valid),
-    .reserved_q               (u_lanes.reserved_q),
-    .filled_q                 (u_lanes.filled_q),
-    .bm_done                  (u_lanes.bm_done),
-    .result_count_q           (u_win.results),
-    .result_push              (u_win.value_marker),
-    .forney_markers_q         (u_win.forney_markers_q),
-    .winner_solved            (u_win.solved),
-    .winner_solving           (u_win.state_q == 2'd1),
-    .lane_valid_first         (u_lanes.lane_valid[0]),
-    .tree_valid_s1            (u_lanes.tree_valid_s1),
-    .tree_valid_s2            (u_lanes.tree_valid_s2),
-    .tree_valid_s3            (u_lanes.tree_valid_s3),
-    .tree_first_s3            (u_lanes.tree_tag_s3.first),
-    .lane_cand                (u_lanes.lane_cand),
-    .pair_s1                  (u_lanes.pair_s1),
-    .quad_s2                  (u_lanes.quad_s2),
-    .group_s3                 (u_lanes.group_s3),
-    .best_q                   (u_lanes.best_q)
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .chien_chase_valid_q         (chien_chase_valid_q),
+    .chien_chase_entry_q         (chien_chase_entry_q),
+    .chien_chase_desc_q          (chien_chase_desc_q),
+    .chase_queue_claim_valid_q   (chase_queue_claim_valid_q),
+    .chase_queue_claim_entry_q   (chase_queue_claim_entry_q),
+    .chase_queue_merge_valid_q   (chase_queue_merge_valid_q),
+    .chase_queue_merge_entry_q   (chase_queue_merge_q.entry),
+    .chase_queue_merge_rescued_q (chase_queue_merge_q.desc.rescued),
+    .chase_queue_merge_ers_used_q(chase_queue_merge_q.desc.ers.used),
+    .queue_chase_merge_ack_q     (queue_chase_merge_ack_q),
+    .queue_chase_merge_drop_q    (queue_chase_merge_drop_q),
+    .delay_chase_rd_valid_q      (delay_chase_rd_valid_q),
+    .syn_fifo_push               (syn_fifo_push),
+    .lrs_fifo_push               (lrs_fifo_push),
+    .fifo_pop                    (fifo_pop),
+    .syn_count_q                 (syn_count_q),
+    .lrs_count_q                 (lrs_count_q),
+    .hard_valid_s1               (hard_valid_s1),
+    .hard_entry_s1               (hard_entry_s1),
+    .hard_slot_s1                (head_ctx.slot),
+    .hard_ilv_s1                 (head_ctx.prof.ilv),
+    .syn_head_entry              (head_ctx.entry),
+    .lrs_head_entry              (lrs_head.entry),
+    .alloc                       (alloc),
+    .drop                        (drop),
+    .alloc_cnt_q                 (alloc_cnt_q),
+    .pre_cnt_q                   (pre_cnt_q),
+    .lane_cnt_q                  (lane_cnt_q),
+    .done_cnt_q                  (done_cnt_q),
+    .win_done                    (win_done),
+    .closed_cnt_q                (closed_cnt_q),
+    .fill_cnt_q                  (fill_cnt_q),
+    .reader_busy                 (reader_busy),
+    .reader_start                (fill_start),
+    .row_start                   (u_rows.row_start),
+    .row_start_sop               (u_rows.row_side.sop),
+    .pass_grant                  (pass_grant),
+    .pass_stored                 (ctx_stored_q),
+    .pass_slot                   (pass_slot),
+    .fill_busy                   (fill_busy_q),
+    .fill_ctx                    (fill_ctx_q),
+    .bm_valid                    (u_lanes.bm_valid),
+    .lane_valid                  (u_lanes.lane_valid),
+    .lane_erased                 (u_lanes.lane_erased),
+    .reserved_q                  (u_lanes.reserved_q),
+    .filled_q                    (u_lanes.filled_q),
+    .bm_done                     (u_lanes.bm_done),
+    .result_count_q              (u_win.results),
+    .result_push                 (u_win.value_marker),
+    .forney_markers_q            (u_win.forney_markers_q),
+    .winner_solved               (u_win.solved),
+    .winner_products             (u_win.products_done),
+    .winner_solving              (u_win.state_q == 2'd1),
+    .lane_valid_first            (u_lanes.lane_valid[0]),
+    .tree_valid_s1               (u_lanes.tree_valid_s1),
+    .tree_valid_s2               (u_lanes.tree_valid_s2),
+    .tree_valid_s3               (u_lanes.tree_valid_s3),
+    .tree_first_s3               (u_lanes.tree_tag_s3.first),
+    .lane_cand                   (u_lanes.lane_cand),
+    .pair_s1                     (u_lanes.pair_s1),
+    .quad_s2                     (u_lanes.quad_s2),
+    .group_s3                    (u_lanes.group_s3),
+    .best_q                      (u_lanes.best_q)
 );
