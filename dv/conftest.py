@@ -7,9 +7,9 @@ TESTS = Path(__file__).resolve().parent / "tests"
 SECONDS = {
     "test_top.py::test_build[large]": 650,
     "test_top.py::test_build[small]": 430,
-    "test_chase_engine.py::test_chase[large]": 285,
-    "test_chase_engine.py::test_chase[small]": 180,
-    "test_chase_engine.py::test_chase[small_alt]": 180,
+    "test_chase_engine.py::test_chase[large]": 320,
+    "test_chase_engine.py::test_chase[small]": 150,
+    "test_chase_engine.py::test_chase[small_alt]": 90,
     "test_encoder.py::test_encoder[large]": 110,
     "test_encoder.py::test_encoder[small]": 95,
     "test_syndrome_large.py::test_syndrome_large": 85,
