@@ -83,12 +83,11 @@ decodes exactly as a shipped build would.
      - 384
      - columns of H held by a bank, the largest m_h·n_h, a multiple of 32 up
        to 384
-   * - ``ERS_RUNS`` †
+   * - ``ERS_RUNS``
      - 4
      - most runs of erasures that a payload codeword can use, 1 to 4 (see
        Errors-and-erasures decoding)
 
-† Errors-and-erasures decoding, which the RTL does not yet implement.
 
 Every profile has at most ``PAR_MAX`` = 2·``T_LIMIT`` parity symbols (32, with
 t at most 16, on the shipped builds). Software reads every limit from the
@@ -154,7 +153,7 @@ Ports
      - hard bits and reliabilities
    * - ``s_axis_rx_tuser``
      - in
-     - 22 †
+     - 22
      - start strobe, start index and kind, burst marks
    * - ``m_axis_rx_tvalid``
      - out
@@ -166,7 +165,7 @@ Ports
      - corrected symbols
    * - ``m_axis_rx_tuser``
      - out
-     - 110 †
+     - 110
      - marks and codeword status
    * - ``s_axis_tx_tvalid``, ``s_axis_tx_tready``
      - in, out
@@ -213,8 +212,6 @@ Ports
      - 1
      - level interrupt, active high
 
-† With errors-and-erasures decoding, which the RTL does not yet implement. The
-RTL's ``s_axis_rx_tuser`` is 8 bits wide and its ``m_axis_rx_tuser`` 101 bits.
 
 All AXI4-Stream ports follow the AXI4-Stream rules: a transfer happens at a
 rising edge of ``clk`` where tvalid and tready are both high, and a source keeps
@@ -269,19 +266,18 @@ The confidence of a symbol is the minimum of the confidences of its m bits.
      - ``kind``
      - 0 payload, 1 header
    * - 8
-     - ``burst_start`` †
+     - ``burst_start``
      - a marked burst starts in this beat
    * - 14:9
-     - ``burst_start_idx`` †
+     - ``burst_start_idx``
      - index of the burst's first symbol in the beat
    * - 15
-     - ``burst_end`` †
+     - ``burst_end``
      - a marked burst ends in this beat
    * - 21:16
-     - ``burst_end_idx`` †
+     - ``burst_end_idx``
      - index of the burst's last symbol in the beat
 
-† Not yet implemented by the RTL (see Errors-and-erasures decoding).
 
 ``sop_idx`` and ``kind`` are ignored when ``sop`` is low. ``s_axis_rx_tready``
 is low while the datapath is in reset and for at most four cycles after
@@ -415,15 +411,14 @@ bits zero. Corrections are applied to the symbols of the codeword in place.
      - status of codewords 1 to 3 of the ending block, 13 bits each, codeword
        c at bits [62 + 13·(c − 1) + 12 : 62 + 13·(c − 1)]
    * - 108:101
-     - ``eop_ers`` †
+     - ``eop_ers``
      - erasure flags of codewords 0 to 3 of the ending block, codeword c at
        bits [102 + 2·c : 101 + 2·c], ``ers_used`` in the low bit and
        ``ers_drop`` in the high bit
    * - 109
-     - ``mark_err`` †
+     - ``mark_err``
      - a burst mark of this beat was ignored (a marker error)
 
-† Not yet implemented by the RTL (see Errors-and-erasures decoding).
 
 Each ``eop_slot`` entry holds, from its low bit, ``corr_cnt`` (9 bits),
 ``uncorr``, ``rescued``, ``timeout`` and ``lowconf``, with the meanings of the
@@ -562,7 +557,7 @@ Profiles
 --------
 
 A profile is the set (n, k, t, eta, soft enable, H bank, interleave depth I,
-``ers_max`` †, tag). Software writes
+``ers_max``, tag). Software writes
 the shadow profile and then the ``COMMIT`` register. A commit is refused with
 PSLVERR, and changes nothing, unless all of these hold:
 
@@ -573,9 +568,8 @@ PSLVERR, and changes nothing, unless all of these hold:
 * I is 1, 2 or 4 (``ilv`` is not 3), I ≤ ``ILV_LIMIT`` and I·n ≤ 64·W
   (3,072 symbols on the large build, 1,024 on the small one);
 * the H bank is none, or names a bank whose descriptor is valid;
-* ``ers_max`` ≤ 2t (see Errors-and-erasures decoding) †.
+* ``ers_max`` ≤ 2t (see Errors-and-erasures decoding).
 
-† Not yet checked by the RTL, which ignores ``ers_max``.
 
 The rules are checked against the shadow as it stands when the ``COMMIT`` write
 completes. Writes to ``PROF_NK`` and ``PROF_CTL`` never complete with PSLVERR,
@@ -645,13 +639,6 @@ when the codeword is released, is released as received with ``uncorr`` and
 
 Errors-and-erasures decoding
 ----------------------------
-
-The block's RTL does not yet implement errors-and-erasures decoding. Until it
-does, it ignores the burst marks of ``s_axis_rx_tuser`` and the ``ers_max``
-field of every profile, and decodes as the other sections describe. The fields,
-bits and registers of this section are marked † in the tables of this
-document. The transaction-level model implements the section and is checked by
-its own tests in ``make test``. No RTL test covers it.
 
 A PCS that knows a stretch of the line to be unreliable marks it as a burst in
 ``s_axis_rx_tuser``, and the decoder takes the marked symbols of a payload
@@ -968,7 +955,7 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - ``BUILD``
      - RO
      - [9:0] ``N_MAX``, [14:12] ``ETA_MAX``, [21:16] ``PAR_MAX`` (2·``T_LIMIT``),
-       [26:24] ``ERS_RUNS`` †
+       [26:24] ``ERS_RUNS``
    * - 0x008
      - ``LIMITS``
      - RO
@@ -977,7 +964,7 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x010
      - ``PROF_NK``
      - RW
-     - [9:0] n, [25:16] k, [31:26] ``ers_max`` †
+     - [9:0] n, [25:16] k, [31:26] ``ers_max``
    * - 0x014
      - ``PROF_CTL``
      - RW
@@ -1003,11 +990,11 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - ``IRQ_STATUS``
      - W1C
      - [0] uncorrectable, [1] soft timeout, [2] framing, [3] overrun,
-       [4] marker †
+       [4] marker
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - [4:0] enables, same bit order as ``IRQ_STATUS`` (bit 4 †)
+     - [4:0] enables, same bit order as ``IRQ_STATUS``
    * - 0x030
      - ``CNT_CW``
      - RO
@@ -1039,13 +1026,13 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
    * - 0x04C
      - ``CNT_CLEAR``
      - WO
-     - bit i clears the counter at 0x030 + 4·i (bits 8 and 9 †)
+     - bit i clears the counter at 0x030 + 4·i (bits 8 and 9 too)
    * - 0x050
-     - ``CNT_ERS`` †
+     - ``CNT_ERS``
      - RO
      - codewords with ``ers_used``
    * - 0x054
-     - ``CNT_ERS_DROP`` †
+     - ``CNT_ERS_DROP``
      - RO
      - codewords with ``ers_drop``
    * - 0x1000 to 0x1FFF
@@ -1057,9 +1044,6 @@ a read-only register is ignored without error. ``PPROT`` is ignored.
      - RW
      - see H bank registers
 
-† Errors-and-erasures decoding, which the RTL does not yet implement. The RTL
-reads these bits and registers as zero, ignores writes to them, and completes
-accesses to 0x050 and 0x054 with PSLVERR.
 
 Reset values are zero except the shadow profile and both current profiles, which
 reset to the reset profile (hbank none, soft off, eta 0, I = 1, t = (n − k)/2),
@@ -1260,28 +1244,27 @@ Requests that meet
        adopt it again, unchanged, at their next boundary after the release of
        ``presetn``
    * - With a burst open, an end mark at e and a start mark at s > e in one
-       beat †
+       beat
      - the burst closes after symbol e and another opens at symbol s, with no
        marker error
-   * - With none open, a start mark at s and an end mark at e ≥ s in one beat †
+   * - With none open, a start mark at s and an end mark at e ≥ s in one beat
      - symbols s to e are marked and no burst is open after the beat, with no
        marker error
    * - With a burst open, an end mark at e and a start mark at s ≤ e in one
-       beat †
+       beat
      - the burst closes after symbol e, and the start mark is ignored and is a
        marker error
-   * - With none open, a start mark at s and an end mark at e < s in one beat †
+   * - With none open, a start mark at s and an end mark at e < s in one beat
      - a burst opens at symbol s and stays open, and the end mark is ignored and
        is a marker error
-   * - ``rst_n`` while a burst is open †
+   * - ``rst_n`` while a burst is open
      - the burst is closed, and an end mark in the first beat accepted after
        the release is a marker error
-   * - A burst mark in the unused tail of a header's last beat †
+   * - A burst mark in the unused tail of a header's last beat
      - the mark opens or closes the burst as on any other symbol, and only the
        header's own marked symbols take confidence 0
    * - A burst open across a change of profile between ``ers_max`` 0 and
-       above zero †
+       above zero
      - the burst state is kept, and each codeword's marked symbols act by its
        own profile's ``ers_max``
 
-† Errors-and-erasures decoding, which the RTL does not yet implement.
