@@ -105,7 +105,10 @@ module crs_chase
   // the entry is compared by the bound checker only
   lrs_entry_t                     lrs_head;
   // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // the entry of a hard result comes from the root search
   crs_hard_ctx_t                  head_ctx;
+  // verilator lint_on UNUSEDSIGNAL
   crs_lrs_t      [   ETA_MAX-1:0] head_list;
 
   assign syn_fifo_push = ers_chase_valid_q;

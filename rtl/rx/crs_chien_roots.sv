@@ -252,7 +252,10 @@ module crs_chien_roots
   logic [EndPtrW-1:0] end_wr_ptr_q;
   logic [EndPtrW-1:0] end_rd_ptr_q;
   logic [EndCountW-1:0] end_count_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // ends leave in tag order, so the tag of the head is checked by the bound checker only
   end_t end_head;
+  // verilator lint_on UNUSEDSIGNAL
   logic end_pop;
 
   assign end_head = end_q[end_rd_ptr_q];
