@@ -11,28 +11,37 @@ Version 1.0 has every feature of the first release and no known data
 corruption or hang. Symbol interleaving across two or four codewords, the
 first item of the later work, has been added since, in both directions, and
 passes its top-level tests. Errors-and-erasures decoding, the second item,
-is specified and modelled, and five of its units pass their own benches, but
-the block does not use them yet (see Known issues). Sign-off is not complete: layout (`make pnr`) has
-passed for only some units under the current port constraints (see Known
-issues). The gate-level checks run on a reduced build of the top, whose size
-limits are top-level parameters: its netlist leaves reset with every control
+has been added since: symbols that the PCS marks as a burst are decoded as
+erasures by the hard path and kept as erasures in the Chase decode. Its
+figures and misses are given under Measured results and Known issues.
+Sign-off is not complete: layout (`make pnr`) has passed for only some units
+under the current port constraints, and the units that errors-and-erasures
+decoding changed have been synthesized alone but not linked or laid out again
+(see Known issues). The gate-level checks run on a reduced build of the top,
+whose size limits are top-level parameters. Its netlist, made before
+errors-and-erasures decoding was linked in, leaves reset with every control
 output known and passes its top-level case against the model.
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
  s_axis_rx ----->| crs_rx_front |---------->| crs_delay_buffer |--------->| crs_rx_out |-----> m_axis_rx
- (hard bits,     | framing of   |           | 1,012 cycles,    |          | patch,     |
-  levels,        | 1/2/4-way    |--+        | symbols + confs  |          | status of  |
-  strobes)       | blocks,      |  |        +------------------+          | I slots    |
-                 | profiles,    |  |               |                      +------------+
-                 | confidences  |  |               |                           |
-                 +--------------+  |               | confidence rows           ^ fetch
+ (hard bits,     | framing,     |           | 1,012 cycles,    |          | patch,     |
+  levels,        | burst marks, |--+        | symbols + confs  |          | status of  |
+  strobes,       | runs,        |  |        +------------------+          | I slots    |
+  burst marks)   | profiles     |  |               | replayed rows,       +------------+
+                 +--------------+  |               | confidences               ^ fetch
                                    |               v                           |
-                                   +--> crs_syndrome -> crs_bm -> crs_chien_forney --+
-                                   |         |                                        v
-                                   +--> crs_lrs_select --> crs_chase ---------> crs_soft_queue
-                                   |                                                  ^
-                                   +--> crs_hdr_dec (16 Fano contexts) ---------------+
+                                   +--> crs_syndrome -> crs_ers_queue -> crs_erasure -> crs_bm
+                                   |      (runs from the front end)      |             |
+                                   |                                     | T, Gamma    v
+                                   |           crs_chien_forney <--------|---- crs_key_equation
+                                   |                  |                  v
+                                   +--> crs_lrs_select -------------> crs_chase
+                                   |                  |                  |
+                                   |                  v                  v
+                                   |               crs_soft_queue <------+   (fetched by crs_rx_out)
+                                   |                  ^
+                                   +--> crs_hdr_dec (16 Fano contexts)
 
  s_axis_tx ---> crs_encoder (framing, crs_syndrome, erasure parity, I-way blocks) ---> m_axis_tx
  apb -------->  crs_regs (profiles, H banks, counters, irq)                        ---> irq
@@ -50,6 +59,16 @@ output known and passes its top-level case against the model.
   shortened length, a locator whose degree differs from the solver's length,
   and zero error values are failures, so every output is a codeword or is
   flagged.
+- Errors-and-erasures decoding from burst start and end marks in
+  `s_axis_rx_tuser`. The burst state follows every accepted beat, ignored
+  marks are marker errors with their own status bit and interrupt, and a
+  profile's `ers_max` (0 to 2t) sets how many marked symbols a payload
+  codeword may use as erasures, in up to four runs. A codeword with rho
+  erasures and nu errors is corrected by the hard path when 2nu + rho <= 2t,
+  so a marked line burst of I·2t symbols is corrected at depth I. A codeword
+  with more marks or runs is decoded errors-only and flagged as dropped. Marked
+  header symbols get confidence 0. Each codeword's status carries
+  erasures-used and erasures-dropped flags, and two counters count them.
 - Chase decoding of hard failures over up to five least-reliable symbols, with
   eight solver lanes and four codewords in flight, merged into the codeword's
   descriptor before its release.
