@@ -251,8 +251,7 @@ Errors-and-erasures decoding
 ----------------------------
 
 The plan for errors-and-erasures decoding was reviewed in the same way before
-its design work. The RTL of the feature is not complete, so each row names the
-model test that covers it now and the RTL test that is still to be written.
+its design work. Each row names the model test and the RTL tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -273,7 +272,9 @@ model test that covers it now and the RTL test that is still to be written.
        decoder and reedsolo, ρ = 2t, 2t − 2 with one error, 2t − 6 with
        three); the unit benches of ``crs_key_equation`` and
        ``crs_chien_errata`` (every error and erasure value at 2ν + ρ = 2t
-       against the model's); top-level test not yet written
+       against the model's); ``test_top_erasure.py::test_large_hard_corners``
+       and ``test_small_hard_corners`` (ρ = 2t, 20 + 3 errors and 30 + 1 on
+       the large build, the splits against the model and reedsolo)
    * - Marks outside a codeword and all marks under ``ers_max`` = 0 were
        ignored, which also lost the marks that open and close bursts. A burst
        ending in a header's unused tail stayed open and marked the next
@@ -284,8 +285,11 @@ model test that covers it now and the RTL test that is still to be written.
        whatever its codeword, kind and profile. Membership and ``ers_max``
        gate only the effects.
      - ``test_erasure.py::test_stream_marks_in_header_tail``,
-       ``test_stream_burst_across_blocks``, ``test_ers_max_zero``; top-level
-       test across ``ers_max`` switches not yet written
+       ``test_stream_burst_across_blocks``, ``test_ers_max_zero``;
+       ``test_top_erasure.py::test_*_marked_headers`` (a burst ending in a
+       header's tail), ``test_*_ers_commits`` (bursts across switches between
+       ``ers_max`` 0 and above zero in both directions, each followed by a
+       marked and an unmarked codeword) and ``test_*_marks_framing``
    * - Dropped erasures kept their effects. At n = 544, t = 16, eta = 5,
        ``ers_max`` = 8 and 20 marked symbols with 18 errors, the marked
        confidences were already zero and the least-reliable list held only
@@ -296,7 +300,9 @@ model test that covers it now and the RTL test that is still to be written.
        kept and one is chosen at the codeword's end, erasure positions score
        zero only when the erasures are used, and headers keep the zeroing.
      - ``test_erasure.py::test_dropped_rescued_with_marked_lrs``,
-       ``test_chase_dropped_as_without_marks``; top-level test not yet written
+       ``test_chase_dropped_as_without_marks``; the ``erasure_rescue`` case of
+       ``test_chase_engine.py``; ``test_top_erasure.py::test_*_dropped_rescue``
+       (reproduced bit for bit at the top level)
    * - The failure rules tested the degree of Λ and not the solver's length L.
        At t = 16, ρ = 30 and two errors with T_31 = 0, Λ ends as a nonzero
        constant with L = 1, every other rule passes, and a word that is not a
@@ -306,7 +312,10 @@ model test that covers it now and the RTL test that is still to be written.
        counted against L, on the hard path and in the Chase lanes. The hard
        path without erasures already had the rule on L.
      - ``test_erasure.py::test_last_forney_syndrome_zero`` (ρ = 2t − 2, two
-       errors, flagged by the rule on L); top-level test not yet written
+       errors, flagged by the rule on L); the solver's unit bench
+       (``test_bm_small.py``, the same case, L other than the degree of Λ at
+       its output); ``test_top_erasure.py::test_*_hard_corners`` (flagged as
+       the model says)
    * - Same-beat marks could overlap bursts. With a burst open, an end at lane
        15 and a start at lane 10 counted offsets twice, so Γ had double roots
        and six wrong symbols left unflagged. With none open, a start at 30
@@ -320,7 +329,10 @@ model test that covers it now and the RTL test that is still to be written.
        ``test_stream_same_beat_marks``; the assertion of ``crs_erasure_chk``
        and ``crs_chien_errata_chk`` that a codeword's runs are disjoint and
        inside the codeword; the ``slope_zero`` flag of ``crs_chien_errata``,
-       checked on double roots and roots on erased symbols by its bench
+       checked on double roots and roots on erased symbols by its bench;
+       ``test_top_erasure.py::test_*_marks_framing`` (both rejected orders in
+       one beat at the top level); the distinct-locator assertion of
+       ``crs_chien_forney_chk``
 
 Review of the size limits
 -------------------------
