@@ -103,7 +103,8 @@ def filelist(name):
 def ports(source):
     """Port names of the module in a source, from the header that ends at the first ");"."""
     header = Path(source).read_text().split(");", 1)[0]
-    return re.findall(r"^\s*(?:input|output|inout)\b[^;]*?(\w+)\s*,?\s*$", header, re.M)
+    # a port may carry a default value after its name
+    return re.findall(r"^\s*(?:input|output|inout)\b[^;=]*?(\w+)\s*(?:=[^,]*)?,?\s*$", header, re.M)
 
 
 def build(toplevel, sources, build_name, parameters=None, build_args=None, public="all", opt_fast=None,
