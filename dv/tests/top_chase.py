@@ -367,9 +367,9 @@ async def reset_queue(dut):
     traffic.good(6)
     plan.filler()
     await plan.run(registers)
-    # A failure reaches the Chase engine about 170 cycles after its last beat, so rst_n waits
+    # A failure reaches the Chase engine about 220 cycles after its last beat, so rst_n waits
     # past the end of the stream until all four contexts hold work.
-    await bench.edge_at(plan.start + len(plan.stream.entries) + rng.randint(100, 200))
+    await bench.edge_at(plan.start + len(plan.stream.entries) + rng.randint(150, 250))
 
     # after the release: failures straight away, then traffic inside the rule
     after = Plan(bench, coder, profile, lead=0)

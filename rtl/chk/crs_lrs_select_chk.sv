@@ -75,7 +75,7 @@ module crs_lrs_select_chk
          (lrs_chase_clean_q[slot].offset >= lrs_chase_list_q[slot].offset)));
   end
 
-  cover_marked_in_list :
+  cp_marked_in_list :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lrs_chase_valid_q && (lrs_chase_clean_q != lrs_chase_list_q));
 
