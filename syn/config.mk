@@ -137,6 +137,10 @@ PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 2 SLOTS 2
 # coefficients.
 PNR_PARAMS_crs_bm = GF_M 10 GF_POLY 1033 PAR 8 STAGES 3 ITER_PER_STAGE 4 CTX_W 61
 
+# The erasure unit is laid out at t = 4 like the solver, its nine steps
+# folded into the same three stages, which maps to 16,223 cells.
+PNR_PARAMS_crs_erasure = GF_M 10 GF_POLY 1033 PAR 8 STAGES 3 ITER_PER_STAGE 3 CTX_W 139
+
 # 63,910 cells at 384 bits a row and 30,955 at 160, which did not reach
 # routing. At 80 bits a row it maps to 21,153 cells. The search, the parity
 # sum over all 24 rows, the two read ports and every register stage stay, and
