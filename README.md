@@ -350,24 +350,46 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   The reduced case does
   not exercise more than one lane, one context, interleaving or a Chase list
   longer than one symbol, which only the RTL tests cover.
-- Errors-and-erasures decoding, the second item of the later work, is not
-  built. The interface specification describes it (section Errors-and-erasures
-  decoding, with every field, bit and register that it adds marked †), and the
-  transaction-level model implements it, checked by its own tests against an
-  independent decoder and reedsolo (`dv/model/test_erasure.py`). Five of its
-  units are written and pass their own benches but are not instantiated in
-  `crs_rsfec_top`: `crs_rx_marks` (burst state and per-symbol mark bits),
-  `crs_rx_runs` (the marked symbols and erasure runs of every codeword of a
-  block, 7 cycles), `crs_erasure` (erasure locator and Forney syndromes, one
-  codeword every 11 cycles, 36 cycles), `crs_key_equation` (the evaluator
-  Ω = Λ·T mod x^2t, 38 multipliers, 12 cycles) and `crs_chien_errata` (the
-  values at the error roots and erasures of a codeword, three positions a
-  cycle, 264 multipliers and 34 cycles from issue to result on GF(2^10)). The
-  block therefore ignores burst marks and `ers_max`, its ports have the widths
-  of the earlier release, and no top-level test covers the feature. Each of
-  the five units meets 480 MHz when synthesized alone (`make -C syn units`,
-  implementation document, section Erasure units), but none is linked into the
-  block or laid out.
+- Errors-and-erasures decoding misses one budget of its plan and has not been
+  signed off:
+  - The hard result of a codeword comes up to 300 cycles after its block's
+    end row on the large build (283 on the small one), against about 280 in
+    the plan (`make test`, `test_chien_forney_large.py`). The values at error
+    roots and erasures come from a 34-cycle pipeline that takes three
+    positions a cycle after the root search. Taking three roots a cycle
+    instead of two brought it only to 293, and was not kept. The Chase
+    engine's budget still holds, its last merge of four failures with
+    erasures in one 4-way block coming at 836 cycles against the lock at 935.
+  - `crs_lrs_select` keeps a list over every symbol and one over the unmarked
+    symbols, which doubles the unit to 545,179 cells (276,163 before), at
+    +830 ps (`make -C syn unit-crs_lrs_select`). How much the feature adds to
+    the block as a whole is not known, because the linked block was not
+    synthesized again.
+  - The units that the feature changed or added were synthesized alone on the
+    large build (`make -C syn unit-<unit>`) and meet 480 MHz at WC:
+    `crs_regs` +269 ps (142,952 cells) and `crs_rx_front` +1,336 ps (55,501)
+    on commit f8ce6ae, `crs_soft_queue` +875 ps (53,982 cells, 4 macros),
+    `crs_rx_out` +909 ps (212,196) and `crs_chien_forney` +884 ps (506,298)
+    on commit 25f9752, `crs_ers_queue` +1,303 ps (7,229), `crs_erasure`
+    +1,036 ps (51,734), `crs_key_equation` +1,354 ps (19,117) and `crs_bm`
+    +1,032 ps (114,795) on commit dbed520. `crs_chase` (its lanes, the
+    T-domain flips and the winner pass changed) was not synthesized again for
+    lack of time, and the linked block was not timed (`make synth` not run).
+  - None of the changed units has been laid out again, and `crs_erasure`
+    (at t = 4, 16,223 cells), `crs_ers_queue` and `crs_key_equation` have not
+    been laid out, so `make pnr` fails on them too.
+  - The gate-level checks ran on the reduced build's netlist from before the
+    feature was linked in. The reduced build now replays 80 rows instead of
+    64 and holds the erasure units, and its netlist has not been made or
+    checked again.
+  - `crs_chase_win` keeps two context inputs that it no longer reads (the
+    scaled syndromes and Γ of every context), with a lint waiver, because
+    its winner pass recovers the received word's syndromes from T and Γ
+    during the solve.
+  - On the small build, rho = 2t − 2 with two unmarked errors often decodes to
+    a wrong codeword, as the interface specification says, so the top-level
+    Chase target with erasures gives its failing codewords three or four
+    unmarked errors.
 - `make synth` was last run in full on commit b8d6aca, whose RTL predates the
   `LIMITS` register, the bank-word rules and the hold of an aborted header.
   Its figures are those of the implementation document's Results table.
