@@ -191,7 +191,7 @@ from Verilator's random initial state with seed 1, and
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
-| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, paths through the four synchronized reset nets left to layout; `crs_regs` and `crs_rx_front` again on their current RTL (commit 38e1afc): +236 ps (+432 ps register to register, 142,099 cells) and +1,375 ps (28,705 cells) | `make synth` |
+| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, paths through the four synchronized reset nets left to layout; the units changed or added by errors-and-erasures decoding alone on their current RTL (`make -C syn unit-<unit>`, see Known issues), worst +269 ps (`crs_regs`, 142,952 cells), `crs_chase` and the linked block not run again | `make synth`, `make -C syn unit-<unit>` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
 (`make -C syn pnr-<unit>`), with every net routed, no DRC violation and no
@@ -392,11 +392,10 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     unmarked errors.
 - `make synth` was last run in full on commit b8d6aca, whose RTL predates the
   `LIMITS` register, the bank-word rules and the hold of an aborted header.
-  Its figures are those of the implementation document's Results table.
-  `crs_regs` and `crs_rx_front` were synthesized again alone on their current
-  RTL (`make -C syn unit-crs_regs unit-crs_rx_front`, commit 38e1afc) and meet
-  480 MHz at WC with +236 ps and +1,375 ps, but the linked block has not been
-  timed again with them.
+  It also predates errors-and-erasures decoding. Its figures are those of
+  the implementation document's Results table. The units that have changed
+  since were synthesized alone (see the item above), and the linked block has
+  not been timed again with them.
 - The block's timing after synthesis leaves out the paths through the four
   synchronized reset nets. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
