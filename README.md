@@ -223,6 +223,8 @@ the RTL the run used:
 | `crs_hdr_ctx` (80 bits a row) | `BITS` 80 | 7075dfc | 21,153 / not reached | not reached (+147 ps estimated after global routing) | +20.2 ps estimated after global routing | not reached (926 violations in the second optimization iteration) | no, detailed routing stopped three times, twice to keep memory for `crs_bm` and once for time | 23 min to global routing, then 34, 34 and 61 min of stopped routing | 8.0 GB (stopped routing) |
 | `crs_encoder` (third attempt, hold margin 50 ps) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 44522b6 | 27,427 / not reached | not reached (+667 ps estimated after global routing) | +49.3 ps estimated after global routing | not reached | no, detailed routing resumed from global routing and stopped twice after about an hour, when the free memory of the machine fell below 1.2 GB | 32 min to global routing, then 60 min of stopped routing | 1.0 GB to global routing |
 | `crs_delay_buffer` (small build's beat, six macros placed by script) | `GF_M` 8, `BEAT_SYMS` 16 | 44522b6 | 4,865 / routed | +948 / +1,305 ps | −4.8 / −20 ps, 4 endpoints at WC and 55 at BC, all pins of the delay-line macros | 0 | yes | 20 min to global routing, then 78 min of detailed routing and sign-off resumed from it | 10.3 GB |
+| `crs_delay_buffer` (small build's beat, six macros placed by script, hold margin 50 ps) | `GF_M` 8, `BEAT_SYMS` 16 | 946e365 | 4,865 / 18,633 | +838 / +1,253 ps | +38 / +12 ps | 0 | yes | 32 min | 10.3 GB |
+| `crs_hdr_dec` (first attempt) | `GF_M` 10, `BEAT_SYMS` 48, `HDR_CONTEXTS` 2, `HDR_ROWS` 18, `HDR_BITS` 32 | 30fb887 | 33,586 / not reached | not reached (+279 ps estimated after global routing) | +20.8 ps estimated after global routing | not reached (1,595 violations in the second optimization iteration) | no, detailed routing stopped by the out-of-memory killer | 18 min to global routing, then 51 min of routing | 12.4 GB (stopped routing) |
 
 The rows marked with the earlier port constraints timed the ports against
 the clock port. Layout now times them against one of the unit's own
@@ -289,12 +291,20 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     `crs_delay_buffer`, was stopped twice when the machine's free memory fell
     below 1.2 GB, so whether the margin covers the 29 ps that its macro write
     pins lost in routing is not known.
-  - `crs_delay_buffer` at the small build's beat (six macros) routed with no
-    DRC violation and setup +948 / +1,305 ps, but missed hold by −4.8 ps at WC
-    (4 endpoints) and −20 ps at BC (55 endpoints), every one a pin of a
-    delay-line macro, as in the encoder's second attempt. Detailed routing
-    held 10.3 GB on 2 threads. The same hold margin as the encoder's is the
-    next step.
+  - `crs_delay_buffer` at the small build's beat (six macros placed by
+    script) passes with the encoder's 50 ps hold margin: no DRC violation,
+    setup +838 / +1,305 ps and hold +38 / +12 ps at WC / BC, in 32 minutes
+    and 10.3 GB (commit 946e365). Its first run at a 20 ps margin missed hold
+    by −4.8 ps at WC and −20 ps at BC on macro pins. The run predates the
+    marker-error bit that the row sideband has carried since, one more flop
+    in a 32-bit sideband slot of unchanged RAM width, and it has not been run
+    again on that RTL, so the table does not count it as passing.
+  - `crs_hdr_dec` (two contexts, banks of 18 rows of 32 bits, 33,586 cells)
+    reached global routing with +279 ps setup and +20.8 ps hold (estimated)
+    on commit 30fb887, and its detailed routing was stopped by the
+    out-of-memory killer at 12.4 GB in its second optimization iteration with
+    1,595 violations left, while the test suite and a synthesis ran beside
+    it. That is its first attempt.
   - Earlier misses after two attempts: `crs_encoder` (second attempt routed with no
     DRC violation and setup +719 / +1,234 ps, but hold −9.4 ps at BC on 104
     endpoints, every one a write-data pin of its delay-line macros, whose
