@@ -293,7 +293,7 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     pins lost in routing is not known.
   - `crs_delay_buffer` at the small build's beat (six macros placed by
     script) passes with the encoder's 50 ps hold margin: no DRC violation,
-    setup +838 / +1,305 ps and hold +38 / +12 ps at WC / BC, in 32 minutes
+    setup +838 / +1,253 ps and hold +38 / +12 ps at WC / BC, in 32 minutes
     and 10.3 GB (commit 946e365). Its first run at a 20 ps margin missed hold
     by −4.8 ps at WC and −20 ps at BC on macro pins. The run predates the
     marker-error bit that the row sideband has carried since, one more flop
