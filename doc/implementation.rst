@@ -414,6 +414,101 @@ fewer, ``crs_chien_forney`` 0.4 % fewer (+928 ps instead of +901 ps),
 ``crs_lrs_select`` 0.1 % fewer (+880 ps instead of +807 ps) and
 ``crs_hdr_dec`` 0.06 % more (+367 ps instead of +357 ps).
 
+Units changed by errors-and-erasures decoding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units that errors-and-erasures decoding changed or added were
+synthesized alone at their shipped parameters (``make -C syn unit-<unit>``)
+after ``make synth`` had last run. Each meets 480 MHz at WC. ``crs_chase``
+was not run again, and the block has not been linked with these netlists.
+
+.. list-table:: Units alone on the RTL of errors-and-erasures decoding
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Area (µm²)
+     - Macros
+     - Worst slack (ps)
+     - Register to register (ps)
+   * - ``crs_regs``
+     - f8ce6ae
+     - 142,952
+     - 18,924
+     - 0
+     - 269
+     - 462
+   * - ``crs_rx_front``
+     - f8ce6ae
+     - 55,501
+     - 8,382
+     - 0
+     - 1,336
+     - 1,369
+   * - ``crs_ers_queue``
+     - dbed520
+     - 7,229
+     - 1,034
+     - 0
+     - 1,303
+     - 1,453
+   * - ``crs_erasure``
+     - dbed520
+     - 51,734
+     - 6,862
+     - 0
+     - 1,036
+     - 1,371
+   * - ``crs_bm``
+     - dbed520
+     - 114,795
+     - 14,679
+     - 0
+     - 1,032
+     - 1,308
+   * - ``crs_key_equation``
+     - dbed520
+     - 19,117
+     - 2,594
+     - 0
+     - 1,354
+     - 1,354
+   * - ``crs_chien_forney``
+     - 25f9752
+     - 506,298
+     - 68,464
+     - 0
+     - 884
+     - 884
+   * - ``crs_soft_queue``
+     - 25f9752
+     - 53,982
+     - 18,651
+     - 4
+     - 875
+     - 1,112
+   * - ``crs_rx_out``
+     - 25f9752
+     - 212,196
+     - 27,236
+     - 0
+     - 909
+     - 1,148
+   * - ``crs_lrs_select``
+     - 25f9752
+     - 545,179
+     - 70,436
+     - 0
+     - 830
+     - 951
+
+The front end doubles with the marks, the runs of every codeword and the
+zeroing of marked header bits. ``crs_chien_forney`` grows by 43 % with the
+errata-value pipelines, and ``crs_lrs_select`` doubles with its second list.
+The soft queue takes two more macros for descriptors of 37 corrections, and
+``crs_rx_out`` compares 74 corrections a lane instead of 42.
+
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
 
