@@ -821,10 +821,13 @@ bound checkers, and ``make coverage`` fails when any of them has no hit.
      - ``crs_soft_queue_chk``
      - a Chase result dropped because its entry was fetched first
 
-Over one complete ``make test``, 4,003 of 4,014 lines (99.7 %) and 4,768 of
-4,812 branch arms (99.1 %) were covered, and every unit is above 90 % of both.
-The lowest are ``crs_hdr_dec`` (97.8 % of lines, 95.9 % of branches),
-``crs_bm`` (96.6 % of branches) and ``crs_soft_queue`` (96.9 % of branches).
-All 21 cover points were hit, the rarest ``cp_reset_full_queue`` twice,
-``cp_t_plus_one_errors`` three times and ``cp_block_longest_span`` six times
-(``make coverage``).
+Over one complete ``make test`` with errors-and-erasures decoding linked in,
+4,949 of 4,959 lines (99.8 %) and 5,900 of 5,950 branch arms (99.2 %) were
+covered, and every unit is above 90 % of both. The lowest are
+``crs_chien_forney`` (97.7 % of lines), ``crs_hdr_search`` (95.5 % of
+branches) and ``crs_bm`` (96.8 % of branches). All 63 cover points of the
+bound checkers were hit, the rarest ``cp_reset_full_queue`` once,
+``cp_t_plus_one_errors`` and ``cp_block_longest_span`` three times each, and
+of those added with erasures ``cp_root_on_erasure`` eight times
+(``make coverage``). The table above lists the cover points of the first
+release; those of errors-and-erasures decoding are named in the checkers.

@@ -186,8 +186,8 @@ from Verilator's random initial state with seed 1, and
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, every header exactly as the model, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 84 s with eight jobs | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 56 rows: 24 of the first draw (six left when their lines were removed), 12 drawn over the interleaving lines, 10 over the register, front-end and first erasure-unit lines of this release and 10 over the four erasure units added after them (M62 left because it does not build, and M63 was drawn in its place). 51 killed, 5 proved equivalent (M06, M35 and M63 with eqy, M51 and M56 with SBY), none waived, none surviving. M53 to M63 were run on their own, M43 to M52 are as their own run found them and the 36 earlier rows as their last full run found them | `make mutants`, `make mutant-proofs` (the rows from M43 on and the proofs of M51, M56 and M63 run alone, by `dv/mutants/run.py` and `dv/mutants/prove.py` with their ids) |
-| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,046 of 4,057 lines (99.7%) and 4,823 of 4,862 branches (99.2%); lowest `crs_chien_forney` for lines (98.0%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
-| cover points of the bound checkers | each hit at least once | 21 of 21 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3) | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,949 of 4,959 lines (99.8%) and 5,900 of 5,950 branches (99.2%); lowest `crs_chien_forney` for lines (97.7%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
+| cover points of the bound checkers | each hit at least once | 63 of 63 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3); of the erasure cover points `cp_root_on_erasure` (8) and `cp_ers_timeout` (9) | `make coverage` |
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
