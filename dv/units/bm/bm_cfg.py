@@ -45,7 +45,8 @@ def run_bm(name):
         test_dir=HERE,
         sources=BM_SOURCES,
         build_name=f"../synbm/bm_{name}",
-        public="ports",
+        # the port scan of the runner misses in_rho, whose default value follows its name
+        public=["crs_bm.in_rho"],
         parameters=params,
         extra_env={
             "CRS_BM_CFG": json.dumps(cfg),
