@@ -45,8 +45,7 @@ def run_bm(name):
         test_dir=HERE,
         sources=BM_SOURCES,
         build_name=f"../synbm/bm_{name}",
-        # the port scan of the runner misses in_rho, whose default value follows its name
-        public=["crs_bm.in_rho"],
+        public="ports",
         parameters=params,
         extra_env={
             "CRS_BM_CFG": json.dumps(cfg),
