@@ -185,7 +185,7 @@ from Verilator's random initial state with seed 1, and
 | Chase RTL against the model on hard failures (bursts of b ≤ 4 followed by 31·b good codewords) | every model rescue reproduced, bit for bit | large, n = 528, t = 16, eta = 5: 17 of 17; n = 1,023: 17 of 17; small, eta = 4: 20 of 20; no mismatch | `make test` (`test_top_chase.py`) |
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, every header exactly as the model, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 84 s with eight jobs | `make formal` |
-| mutants | 30, each killed, proved equivalent or (at most two) waived | 56 rows: 24 of the first draw (six left when their lines were removed), 12 drawn over the interleaving lines, 10 over the register, front-end and first erasure-unit lines of this release and 10 over the four erasure units added after them (M62 left because it does not build, and M63 was drawn in its place). 51 killed, 5 proved equivalent (M06, M35 and M63 with eqy, M51 and M56 with SBY), none waived, none surviving. M53 to M63 were run on their own, M43 to M52 are as their own run found them and the 36 earlier rows as their last full run found them | `make mutants`, `make mutant-proofs` (the rows from M43 on and the proofs of M51, M56 and M63 run alone, by `dv/mutants/run.py` and `dv/mutants/prove.py` with their ids) |
+| mutants | 30, each killed, proved equivalent or (at most two) waived | 68 rows: 24 of the first draw (six left when their lines were removed), 12 drawn over the interleaving lines, 10 over the register, front-end and first erasure-unit lines of an earlier release, 10 over the four erasure units added after them (M62 left because it does not build, and M63 drawn in its place) and 12 over the lines that linked errors-and-erasures decoding into the block (M64 to M75). 61 killed, 6 proved equivalent (M06, M35 and M63 with eqy, M51, M56 and M75 with SBY), 1 waived (M72, a reset value of the winner pass that every later write covers, whose proof did not finish in 15 minutes), none surviving. All 68 rows were run on the current RTL; of the proofs, those of M06, M63 and M75 were run on it, that of M35 was stopped unfinished and those of M51 and M56 were not run again | `make mutants`, `make mutant-proofs` (rows and proofs run alone by `dv/mutants/run.py` and `dv/mutants/prove.py` with their ids) |
 | line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,949 of 4,959 lines (99.8%) and 5,900 of 5,950 branches (99.2%); lowest `crs_chien_forney` for lines (97.7%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
 | cover points of the bound checkers | each hit at least once | 63 of 63 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3); of the erasure cover points `cp_root_on_erasure` (8) and `cp_ers_timeout` (9) | `make coverage` |
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
@@ -424,8 +424,15 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   which a payload block ends after its start since the last reset, as
   `crs_rx_front` gives them. Marks that end a block right after a reset,
   before any start, would tell the two copies apart. The proof compares
-  `emit_s0`, the only reader of the changed flop, not the outputs. `make mutants` takes these proofs from `dv/mutants/proved.tsv`
-  without rerunning them (`make mutant-proofs` reruns them).
+  `emit_s0`, the only reader of the changed flop, not the outputs. That of
+  M75 holds on `crs_bm` at GF(2^3) with four parity symbols and one stage.
+  The proofs of M35, M51 and M56 were not run again on the current RTL.
+  `make mutants` takes these proofs from `dv/mutants/proved.tsv` without
+  rerunning them (`make mutant-proofs` reruns them).
+- M72 is waived, not proved: setting `conv_busy_q` at reset in
+  `crs_chase_win` only writes a context's target row that every later
+  resolve rewrites before it is read, but its miter proof did not finish in
+  15 minutes.
 - Three cover points are proxies for their corner case: `cp_t_plus_one_errors`
   is a solver length of t + 1, `cp_root_past_n` is a locator with fewer roots
   inside the codeword than its degree, and `cp_commit_back_to_back` is a
