@@ -1388,6 +1388,36 @@ cores), and peak memory is the largest of any step.
      - 20 to global routing, then 78
      - 10.3
      - own flop
+   * - ``crs_delay_buffer`` (small build's beat, six macros placed by script, hold margin 50 ps)
+     - ``GF_M`` 8, ``BEAT_SYMS`` 16
+     - 946e365
+     - 4,865
+     - 18,633
+     - +838 / +1,253
+     - +38 / +12
+     - 0
+     - yes
+     - 32
+     - 10.3
+     - own flop
+   * - ``crs_hdr_dec`` (first attempt)
+     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 18, ``HDR_BITS`` 32
+     - 30fb887
+     - 33,586
+     - not reached
+     - not reached (+279 estimated after global routing)
+     - +20.8 estimated after global routing
+     - not reached (1,595 violations in the second optimization iteration)
+     - no, detailed routing stopped by the out-of-memory killer
+     - 18 to global routing, then 51 of stopped routing
+     - 12.4 (stopped routing)
+     - own flop
+
+The delay buffer's second run with its macros placed by script repairs hold
+to 50 ps before routing, as the encoder's third attempt does, and passes at
+both corners. Its RTL has gained the marker-error bit of the row sideband
+since (one flop in a 32-bit slot of unchanged width), and it has not been
+laid out again on that RTL.
 
 The second attempt of ``crs_encoder`` fails hold at the BC corner on 104
 endpoints, every one a write-data pin (``wd_in``) of the delay-line macros of
