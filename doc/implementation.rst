@@ -615,9 +615,10 @@ Erasure units
 ~~~~~~~~~~~~~
 
 The five units of errors-and-erasures decoding (architecture document,
-section Erasure units) are not instantiated in ``crs_rsfec_top`` yet, so each
-is synthesized alone as its own top, with the flow and constraints of the block
-units. Their overrides are the ``PARAMS_<unit>`` entries of ``syn/config.mk``,
+section Erasure units) were first synthesized alone as their own tops, before
+they were instantiated in the block, with the flow and constraints of the block
+units. The figures of this section are from that run, and the section Units
+changed by errors-and-erasures decoding gives those of the linked RTL. Their overrides are the ``PARAMS_<unit>`` entries of ``syn/config.mk``,
 at the large build's field and beat, with 32 parity symbols and the 61-bit
 context of ``crs_hard_ctx_t`` as their testbenches set them. The figures below
 are from ``make -C syn units UNITS=crs_chien_errata`` and ``make -C syn -j2
