@@ -750,7 +750,7 @@ Most of the large units are made up of state that does not shrink with the
 beat, much of it added by symbol interleaving for every codeword slot,
 descriptor or codeword in flight. These units also take unit parameters, each
 with the shipped value as its default. ``crs_rx_out`` and ``crs_soft_queue``
-keep the first four of the corrections of a descriptor (37 since errors-and-erasures decoding, 21 when they were laid out) (``CORR_LIMIT``), and
+keep the first four corrections of a descriptor (``CORR_LIMIT``), which held 21 when they were laid out and holds 37 since errors-and-erasures decoding, and
 the queue cuts its header masks to the same bits. ``crs_lrs_select`` keeps two
 codeword slots of two symbols each (``SLOTS``, ``ETA_MAX``), and the H banks of
 ``crs_regs`` keep the extension limits of two sequences (``HDR_SEQS``), as many
