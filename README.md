@@ -190,7 +190,7 @@ from Verilator's random initial state with seed 1, and
 | cover points of the bound checkers | each hit at least once | 63 of 63 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3); of the erasure cover points `cp_root_on_erasure` (8) and `cp_ers_timeout` (9) | `make coverage` |
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | eight cores shared with one layout's detailed routing (3 threads) and other jobs, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 2,051 s (34 minutes) in all, of it 1,490 s test (302 passed), about 560 s `make venv`, `make lint-elab`, coverage, formal and mutants; two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | with errors-and-erasures decoding (commit 41297c8): eight cores shared with one layout's detailed routing (2 threads), a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 1,425 s (24 minutes) in all, of it 815 s test (455 passed), the rest `make venv`, `make lint-elab`, coverage, formal and mutants (68 rows); on the earlier suite (302 tests, 56 mutant rows), two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, paths through the four synchronized reset nets left to layout; the units changed or added by errors-and-erasures decoding alone on their current RTL (`make -C syn unit-<unit>`, see Known issues), worst +269 ps (`crs_regs`, 142,952 cells), `crs_chase` and the linked block not run again | `make synth`, `make -C syn unit-<unit>` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
