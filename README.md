@@ -275,9 +275,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 - Layout (`make pnr`) has passed under the current port constraints for
   `crs_rx_front`, `crs_rx_out`, `crs_syndrome`, `crs_lrs_select`,
   `crs_chien_forney`, `crs_chase` (flat, one lane) and `crs_bm`, each on
-  its interleaving RTL at the reduced sizes given in the table above, so
-  `make pnr`, which fails until every unit of `PNR_UNITS` passes, fails and
-  the layout sign-off is incomplete. Detailed routing of a unit of about
+  its interleaving RTL at the reduced sizes given in the table above.
+  Errors-and-erasures decoding has changed the RTL of all of them but
+  `crs_syndrome` since, so they must be laid out again. `make pnr`, which
+  fails until every unit of `PNR_UNITS` passes, fails and the layout sign-off
+  is incomplete. Detailed routing of a unit of about
   30,000 cells held 9 to 11 GB on 3 threads and 7 to 8 GB on 2 (`crs_bm`,
   and `crs_hdr_ctx` with 21,153 cells). The memory grew with the share of the
   die routed rather than with the threads, so two routings beside the other
@@ -328,10 +330,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     descriptor and stopped in detailed routing at 11.2 GB so that one routing
     ran at a time, and its RTL has changed since (a header's bit count is
     kept in a stored word with fewer corrections). It has not been laid out
-    on the current RTL. `crs_regs` (30,901 cells
-    at two sequences a bank) has not been laid out, and its RTL has changed
-    (the size limits), and it is being changed again (a read-only register
-    and rules for the H banks).
+    on the current RTL, whose descriptor RAM has changed again (37
+    corrections).
   - The layout size parameters added in this release bring `crs_chien_forney`
     to 35,887 cells, `crs_chase` to 34,031 and `crs_hdr_dec` to 32,798, above
     the 30,000 cells aimed at. The first two pass. `crs_hdr_dec` (banks of
