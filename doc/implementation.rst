@@ -1413,6 +1413,18 @@ cores), and peak memory is the largest of any step.
      - 18 to global routing, then 51 of stopped routing
      - 12.4 (stopped routing)
      - own flop
+   * - ``crs_regs`` (first attempt, not finished)
+     - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10, ``HDR_ROWS`` 24, ``HDR_BITS`` 64, ``HDR_SEQS`` 2
+     - 30fb887
+     - 31,518
+     - not reached
+     - not reached (+0.7 estimated after global routing)
+     - no violation after global routing (estimated)
+     - not reached (1,038 violations after the second optimization iteration)
+     - no, detailed routing still running when the work was landed
+     - 16 to global routing, then more than 70 of routing
+     - 11.9 (routing)
+     - own flop
 
 The delay buffer's second run with its macros placed by script repairs hold
 to 50 ps before routing, as the encoder's third attempt does, and passes at
