@@ -225,7 +225,7 @@ the RTL the run used:
 | `crs_delay_buffer` (small build's beat, six macros placed by script) | `GF_M` 8, `BEAT_SYMS` 16 | 44522b6 | 4,865 / routed | +948 / +1,305 ps | −4.8 / −20 ps, 4 endpoints at WC and 55 at BC, all pins of the delay-line macros | 0 | yes | 20 min to global routing, then 78 min of detailed routing and sign-off resumed from it | 10.3 GB |
 | `crs_delay_buffer` (small build's beat, six macros placed by script, hold margin 50 ps) | `GF_M` 8, `BEAT_SYMS` 16 | 946e365 | 4,865 / 18,633 | +838 / +1,253 ps | +38 / +12 ps | 0 | yes | 32 min | 10.3 GB |
 | `crs_hdr_dec` (first attempt) | `GF_M` 10, `BEAT_SYMS` 48, `HDR_CONTEXTS` 2, `HDR_ROWS` 18, `HDR_BITS` 32 | 30fb887 | 33,586 / not reached | not reached (+279 ps estimated after global routing) | +20.8 ps estimated after global routing | not reached (1,595 violations in the second optimization iteration) | no, detailed routing stopped by the out-of-memory killer | 18 min to global routing, then 51 min of routing | 12.4 GB (stopped routing) |
-| `crs_regs` (first attempt, still routing at the stop) | `BEAT_SYMS` 48, `N_MAX` 1023, `ETA_MAX` 5, `GF_M` 10, `HDR_ROWS` 24, `HDR_BITS` 64, `HDR_SEQS` 2 | 30fb887 | 31,518 / not reached | not reached (+0.7 ps estimated after global routing, at `apb_prdata[31]`) | no hold violation after global routing (estimated) | not reached (1,038 violations after the second optimization iteration) | no, detailed routing not finished when the session's work was landed | 16 min to global routing, then more than 70 min of routing | 11.9 GB (routing) |
+| `crs_regs` (first attempt, not finished) | `BEAT_SYMS` 48, `N_MAX` 1023, `ETA_MAX` 5, `GF_M` 10, `HDR_ROWS` 24, `HDR_BITS` 64, `HDR_SEQS` 2 | 30fb887 | 31,518 / not reached | not reached (+0.7 ps estimated after global routing, at `apb_prdata[31]`) | no hold violation after global routing (estimated) | not reached (1,038 violations after the second optimization iteration) | no, detailed routing still running when the work was landed | 16 min to global routing, then more than 70 min of routing | 11.9 GB (routing) |
 
 The rows marked with the earlier port constraints timed the ports against
 the clock port. Layout now times them against one of the unit's own
