@@ -125,8 +125,19 @@ module crs_hdr_dec_chk
       granted <= HDR_GRANT_W'(HDR_EXT_LIMIT))
   else $error("%0d extensions granted, limit %0d", granted, HDR_EXT_LIMIT);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) search_cycles <= step_limit)
-  else $error("search ran %0d cycles, step limit %0d", search_cycles, step_limit);
+  // the count holds after its search ends, and the bank limit can change before the next start
+  logic [HDR_STEP_W-1:0] run_step_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_step_limit_q <= '1;
+    end else if (search_start) begin
+      run_step_limit_q <= step_limit;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) search_cycles <= run_step_limit_q)
+  else $error("search ran %0d cycles, step limit %0d", search_cycles, run_step_limit_q);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       search_start |-> (seqs != '0) && (seqs <= HDR_SEQ_W'(HDR_SEQ_MAX)))

@@ -332,7 +332,7 @@ module crs_hbank
   logic ctrl_word_valid;
   logic check_ok;
 
-  assign ctrl_word_valid = merge_word(APB_DATA_W'(hbank_valid_q), hbank_wdata, hbank_wmask) != '0;
+  assign ctrl_word_valid = merge_word(APB_DATA_W'(hbank_valid_q), hbank_wdata, hbank_wmask) [0];
   assign check_ok = check_ok_q;
 
   always_comb begin

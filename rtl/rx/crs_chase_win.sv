@@ -115,9 +115,10 @@ module crs_chase_win
   // A winner is solved once the previous one has left the errata pipeline, which frees its
   // polynomials, and at most two codewords are past their marker and not yet merged. The
   // check counts its results only from their arrival, so the markers still inside the errata
-  // pipeline are counted here as well.
+  // pipeline are counted here as well. A marker spends one cycle in event_marker_q before the
+  // pipeline count sees it, so that cycle blocks a start too.
   assign out_front_slot = front_cnt_q[CtxW-1:0];
-  assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) &&
+  assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) && !event_marker_q &&
       (forney_markers_q == '0) && (open_q != 2'd2) && (results != 2'd2);
   assign resolve = start && in_ok;
   assign skip = start && !in_ok;

@@ -13,6 +13,7 @@ module crs_hdr_check
     input logic [     BITS-1:0][CONF_W-1:0] word_conf,
     input logic [     ROWS-1:0][  BITS-1:0] h_rows,
     input logic [HDR_BIT_W-1:0]             word_bits,
+    input logic [HDR_PAR_W-1:0]             parity_bits,
     input logic [  HDR_M_W-1:0]             m,
 
     output logic                                       codeword_q,
@@ -38,12 +39,13 @@ module crs_hdr_check
     end
   end
 
-  // syndrome
+  // syndrome over the rows of the code
+  // Rows past the parity bits have no reset value and may hold anything.
   logic [ROWS-1:0] syndrome;
 
   always_comb begin
     for (int unsigned row = 0; row < ROWS; row++) begin
-      syndrome[row] = ^(hard & h_rows[row]);
+      syndrome[row] = ^(hard & h_rows[row]) && (HDR_PAR_W'(row) < parity_bits);
     end
   end
 

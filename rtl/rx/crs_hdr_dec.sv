@@ -191,17 +191,18 @@ module crs_hdr_dec
       .BITS   (Bits),
       .M_LIMIT(MLimit)
   ) u_check (
-      .clk       (clk),
-      .start     (take),
-      .word_hard (cap_hard_q),
-      .word_conf (cap_conf_q),
-      .h_rows    (h_rows),
-      .word_bits (take_desc.word_bits),
-      .m         (take_desc.m),
-      .codeword_q(codeword),
-      .sym_hard_q(sym_hard),
-      .sym_conf_q(sym_conf),
-      .sym_sum_q (sym_sum)
+      .clk        (clk),
+      .start      (take),
+      .word_hard  (cap_hard_q),
+      .word_conf  (cap_conf_q),
+      .h_rows     (h_rows),
+      .word_bits  (take_desc.word_bits),
+      .parity_bits(take_desc.parity_bits),
+      .m          (take_desc.m),
+      .codeword_q (codeword),
+      .sym_hard_q (sym_hard),
+      .sym_conf_q (sym_conf),
+      .sym_sum_q  (sym_sum)
   );
 
   // ranking
