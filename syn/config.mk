@@ -87,7 +87,7 @@ PNR_PARAMS_crs_rx_out = GF_M 10 BEAT_SYMS 4 CORR_LIMIT 4
 # interleaving allows, because the sums of four codeword slots and the queue of
 # eight syndrome sets do not shrink with the beat. At t = 4 (PAR 8) it maps to
 # 19,366 cells. The output gap is the block's.
-PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 8 GF_POLY 1033 FCR 1 CTX_W 61 OUT_GAP 11
+PNR_PARAMS_crs_syndrome = GF_M 10 BEAT_SYMS 4 PAR 8 GF_POLY 1033 FCR 1 CTX_W 67 OUT_GAP 11
 
 # 210,383 cells at 4 symbols a beat, the least that interleaving allows, and
 # 99,190 with locators of degree 4 at most (T_LIMIT 4). Most of the rest is the
@@ -251,6 +251,10 @@ export VERILOG_TOP_PARAMS = $(or $(PNR_PARAMS_$(DESIGN_NAME)),$(PARAMS_$(DESIGN_
 else
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DESIGN_NAME))
 endif
+
+# Every step of the flow sources this after the platform's own settings,
+# so repair and sign-off time the clear-to-Q arcs of the reset flops.
+override export PLATFORM_TCL := $(SYN_DIR)/platform.tcl
 
 # memory macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef

@@ -41,12 +41,17 @@ link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
 # The synchronized resets of the block are single nets into every flop of
-# their domain, driven by one gate until placement buffers them, so the
-# paths through them are left to the check of the routed design.
-set reset_nets [get_nets -quiet {dp_rst_n dp_rst_edge_n apb_rst_n apb_rst_edge_n}]
-if {[llength $reset_nets]} {
-  set_false_path -through $reset_nets
+# their domain, driven by one gate until placement buffers them, and they
+# assert without a clock, so the paths through them are left to the recovery
+# and removal checks of the routed design. The edge copies assert on a clock
+# edge and clear the flops that cross between the domains, so their paths
+# through the clear-to-Q arcs are timed here.
+set sta_preset_clear_arcs_enabled 1
+set reset_nets [get_nets -quiet {dp_rst_n apb_rst_n}]
+if {[llength $reset_nets] != 2} {
+  error "reset nets dp_rst_n and apb_rst_n not found in the linked block"
 }
+set_false_path -through $reset_nets
 
 # cells and area, linked units included
 foreach lib_cell [get_lib_cells */*] {

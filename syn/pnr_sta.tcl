@@ -12,8 +12,11 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
 # The reset nets are buffered by now, so recovery and removal are checked
-# with setup and hold.
+# with setup and hold. The clear-to-Q arcs are timed as well, because the
+# edge copy of a reset clears the flops that cross between the reset domains
+# on a clock edge.
 set sta_recovery_removal_checks_enabled 1
+set sta_preset_clear_arcs_enabled 1
 
 set stem [expr {$recheck ? "pnr_recheck" : "pnr"}]
 set summary [open $::env(REPORTS_DIR)/${stem}_summary.txt w]

@@ -34,7 +34,7 @@ for unit in "$@"; do
   for step in "${steps[@]}"; do
     logs_of_steps+=("$logs/$step.log")
   done
-  for figure in "$cells" "$area" "$macros" "$wns" "$reg2reg"; do
+  for figure in "$cells" "$area" "$macros" "$wns" "$reg2reg" "$tns" "$fails"; do
     [[ $figure =~ ^-?[0-9.]+$ ]] || { echo "$unit: unparsed figure '$figure'" >&2; exit 1; }
   done
 
@@ -53,6 +53,12 @@ for unit in "$@"; do
 
   printf '%-18s %8s %10.1f %6s %8s %8s %8s %6s %7s %7s\n' \
     "$unit" "$cells" "$area" "$macros" "$wns" "$reg2reg" "$tns" "$fails" "$seconds" "$peak"
+
+  # negative slack or a failing endpoint fails the run
+  if [[ $wns == -* ]] || ((fails > 0)); then
+    printf '%-18s failed: wns %s ps, %s failing endpoints\n' "$unit" "$wns" "$fails"
+    status=1
+  fi
 done
 
 exit $status
