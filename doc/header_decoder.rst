@@ -736,7 +736,7 @@ Cycles are counted from the header's end row on the front-end output.
    * - take and check
      - 2
    * - ranking
-     - n_h + Y + 6
+     - n_h + Y + 6 (Y + 7 in squaring mode)
    * - loading
      - n_h + 3
    * - search
@@ -744,13 +744,14 @@ Cycles are counted from the header's end row on the front-end output.
    * - result and queue write
      - 6
 
-The steps outside the search take 2·n_h + Y + 19 cycles, 161 for RS(63, 59)
-with Y = 16, so a search of the full 760 steps posts its result 921 cycles after
-the end row. The decoder abandons a search that has not ended
-``DEADLINE`` − 8 cycles after the end row, which leaves the header to the queue
-timeout. ``DEADLINE`` is 990: the queue fetches the entry about 1,013 cycles
-after the header's first row, a small-build header may end up to ten rows after
-its first row, and the remaining cycles cover the queue's port arbitration.
+The steps outside the search take 2·n_h + Y + 19 cycles (n_h + Y + 20 in
+squaring mode), 161 for RS(63, 59) with Y = 16, so a search of the full 760
+steps posts its result 921 cycles after the end row. The decoder abandons a
+search that has not ended ``DEADLINE`` − 8 cycles after the end row, which
+leaves the header to the queue timeout. ``DEADLINE`` is 990: the queue fetches
+the entry about 1,013 cycles after the header's first row, a small-build header
+may end up to ten rows after its first row, and the remaining cycles cover the
+queue's port arbitration.
 
 Banks
 ~~~~~

@@ -83,14 +83,12 @@ decodes exactly as a shipped build would.
      - 384
      - columns of H held by a bank, the largest m_h·n_h, a multiple of 32 up
        to 384
-   * - ``ERS_RUNS``
-     - 4
-     - most runs of erasures that a payload codeword can use, 1 to 4 (see
-       Errors-and-erasures decoding)
 
 
 Every profile has at most ``PAR_MAX`` = 2·``T_LIMIT`` parity symbols (32, with
-t at most 16, on the shipped builds). Software reads every limit from the
+t at most 16, on the shipped builds). A payload codeword uses at most
+``ERS_RUNS`` = 4 runs of erasures in every build, shown in ``BUILD`` (see
+Errors-and-erasures decoding). Software reads every limit from the
 ``BUILD`` and ``LIMITS`` registers, so it can tell what a build refuses.
 
 The reset profile (``RESET_N``, ``RESET_K``, t = (``RESET_N`` − ``RESET_K``)/2,
@@ -321,9 +319,10 @@ of the output beat that closes it carries its tag and kind.
 A header whose last beat comes fewer than ``CW_MIN_CYCLES`` = 11 cycles after
 the last beat of the previous header that was not itself an overrun is an
 overrun. A header released with ``timeout`` because the decoder was busy still
-counts as the previous header. It closes normally, is released as received, and its status has
-``overrun`` set. Payload codewords cannot overrun, because a profile has n of
-at least 11·W.
+counts as the previous header. An aborted header is not a previous header for
+this rule. An overrun header closes normally, is released as received, and its
+status has ``overrun`` set. Payload codewords cannot overrun, because a
+profile has n of at least 11·W.
 
 Receive output
 ~~~~~~~~~~~~~~
@@ -470,8 +469,11 @@ the tail of the last codeword waits for the next message.
 
 ``s_axis_tx_tready`` is low while parity symbols fill the output, while
 ``m_axis_tx_tready`` holds the output, and during reset. The encoder never drops
-or repeats a symbol under backpressure, and sustains W output symbols a cycle
-for every profile when ``m_axis_tx_tready`` stays high.
+or repeats a symbol under backpressure. When ``s_axis_tx_tvalid`` and
+``m_axis_tx_tready`` are high at every edge from edge T on, a full beat leaves
+at every edge from T + N on, for every profile and across profile changes. N is
+the latency of a beat into an empty encoder given in the transmit encoder
+document, 63 cycles on the large build and 59 on the small one.
 
 Interleaved blocks
 ------------------
@@ -543,15 +545,14 @@ next.
 Transmit
 ~~~~~~~~
 
-Under a profile with I above 1 the encoder takes a message block of I·k
-symbols from ``s_axis_tx``. Message symbol q of the block is message symbol
-⌊q/I⌋ of codeword q mod I. It sends the block of I·n symbols in line order, so
-the 2t parity symbols of all I codewords fill the block's last 2t·I line
-symbols. A block starts at the symbol after the previous block or codeword
-ends, and ``sop`` of ``m_axis_tx_tuser`` marks its first symbol with the
-block's tag. The encoder adopts a pending profile at a block start, and it
-sustains W output symbols a cycle for every profile with any I when
-``m_axis_tx_tready`` stays high.
+Under a profile with I above 1 the encoder takes a message block of I·k symbols
+from ``s_axis_tx``. Message symbol q of the block is message symbol ⌊q/I⌋ of
+codeword q mod I. It sends the block of I·n symbols in line order, so the 2t
+parity symbols of all I codewords fill the block's last 2t·I line symbols. A
+block starts at the symbol after the previous block or codeword ends, and
+``sop`` of ``m_axis_tx_tuser`` marks its first symbol with the block's tag. The
+encoder adopts a pending profile at a block start, and the output rate given
+in Transmit direction holds for every I.
 
 Profiles
 --------
@@ -586,12 +587,12 @@ profile:
   strobe is accepted at edge c + 1 or later, where the commit's APB access
   completes at edge c; on the transmit side, the message whose first symbol is
   accepted at edge c + 1 or later;
-* or as soon as no codeword is open: within two cycles of the commit when
-  none is open, otherwise when the open codeword ends or is aborted.
+* or as soon as no codeword is open: at edge c + 1 when none is open,
+  otherwise when the open codeword ends or is aborted.
 
 A codeword start adopts at the edge that accepts its start strobe or its first
 symbol, and a codeword end at the edge after the one that transfers its last
-symbol.
+symbol or ends the idle cycle that aborts it.
 
 A block of an interleaved profile adopts and keeps its profile as one
 codeword does, so every codeword of a block has the block's profile, and a
@@ -633,9 +634,12 @@ symbol confidences and second-best symbols of the codeword.
 The engine holds four codewords at a time. It completes every soft decode
 within the fixed latency when failing codewords arrive at most b in a row,
 followed by at least 31·b codewords whose hard decode succeeds, for b up to 4.
-A failing codeword that the engine cannot take, or whose result is not ready
-when the codeword is released, is released as received with ``uncorr`` and
-``timeout`` set. A soft decode never replaces a successful hard decode.
+Headers, aborted codewords and payload codewords whose profile has soft enable
+clear or eta 0 count as neither. After failures that break this rule it holds
+again once 1,024 cycles have passed without a failing codeword. A failing
+codeword that the engine cannot take, or whose result is not ready when the
+codeword is released, is released as received with ``uncorr`` and ``timeout``
+set. A soft decode never replaces a successful hard decode.
 
 Errors-and-erasures decoding
 ----------------------------
@@ -749,10 +753,10 @@ that order. A line burst that lies inside a block therefore gives each of its
 codewords at most one run.
 
 The codeword uses its erasures when 1 ≤ ρ ≤ ``ers_max`` and it has at most
-``ERS_RUNS`` runs (4 on the shipped builds). Otherwise its erasures are
-dropped. It is then decoded errors-only, exactly as if it carried no marks,
-and its status shows ``ers_drop``. A codeword with ρ = 0 is decoded errors-only
-and shows neither flag.
+``ERS_RUNS`` runs. Otherwise its erasures are dropped. It is then decoded
+errors-only, exactly as if it carried no marks, and its status shows
+``ers_drop``. A codeword with ρ = 0 is decoded errors-only and shows neither
+flag.
 
 .. list-table:: Use of the erasures with ``ers_max`` 20 and ``ERS_RUNS`` 4
    :header-rows: 1
@@ -887,8 +891,7 @@ above I.
 ``CNT_ERS`` and ``CNT_ERS_DROP`` add one for each codeword with the flag, at
 release like the other counters, and bits 8 and 9 of ``CNT_CLEAR`` clear them.
 The marker bit of ``IRQ_STATUS`` (bit 4) is set by the release of a beat with
-``mark_err`` and is cleared and enabled like the other bits. ``BUILD`` shows
-``ERS_RUNS`` (see Size limits).
+``mark_err`` and is cleared and enabled like the other bits.
 
 Header codes
 ------------
@@ -902,15 +905,15 @@ one). Bits of its last symbol above the header pass through unchanged. The
 algorithm and its results are described in the header decoder document.
 
 The decoder takes one header at a time. The decode time D of a header is 3
-cycles when its hard word is a codeword, and 2·n_h + Y + 19 + c cycles
-otherwise, where c is the number of search cycles that the header decoder
-document gives for the word (section Search). The decode of a header whose last
-beat is accepted at edge L ends at edge L + D − 1. A header that is not an
-overrun is decoded when its last beat is accepted at or after the end of the
-decode before it, whatever the edge of its start strobe, and is released with
-``timeout`` when its last beat comes earlier. Overrun headers and headers
-released with ``timeout`` start no decode, and ``rst_n`` ends the decode in
-progress.
+cycles when its hard word is a codeword, and 2·n_h + Y + 19 + c cycles otherwise
+(n_h + Y + 20 + c in squaring mode), where c is the number of search cycles that
+the header decoder document gives for the word (section Search). The decode of a
+header whose last beat is accepted at edge L ends at edge L + D − 1. A header
+that is not an overrun is decoded when its last beat is accepted at or after the
+end of the decode before it, whatever the edge of its start strobe, and is
+released with ``timeout`` when its last beat comes earlier. Overrun headers and
+headers released with ``timeout`` start no decode, and ``rst_n`` ends the decode
+in progress.
 
 The result is applied to the header's bits at release, and the status of the
 ending header reports it:
@@ -936,9 +939,10 @@ Registers
 Registers are 32 bits wide at word-aligned byte addresses. Transfers complete
 with no wait state, except a write to a bank's ``CTRL`` (below) and a transfer
 that meets ``presetn`` or the four cycles after its release (see Resets). ``PSTRB``
-selects the bytes written. An access to an address not in the map completes
-with PSLVERR, reads zero and writes nothing. A write to
-a read-only register is ignored without error. ``PPROT`` is ignored.
+selects the bytes written. Unused bits of every register read as zero (for
+example ``PROF_NK`` [15:10] and ``PROF_CTL`` [7:5]). An access to an address
+not in the map completes with PSLVERR, reads zero and writes nothing. A write
+to a read-only register is ignored without error. ``PPROT`` is ignored.
 
 .. list-table::
    :header-rows: 1
@@ -1067,7 +1071,9 @@ with PSLVERR.
    * - r·0x40 + w·4 (r < ``HDR_ROWS``, w < ``HDR_BITS``/32)
      - ``H_ROW``
      - bit j holds column 32·w + j of row r of H. Columns at or above n_h·m_h
-       and rows at or above m_h·(n_h − k_h) are not used.
+       and rows at or above m_h·(n_h − k_h) are not used. Every bit of an
+       ``H_ROW`` word is stored and read back, whether or not its column and
+       row are used.
    * - 0x800
      - ``CTRL``
      - [0] valid
@@ -1089,16 +1095,16 @@ with PSLVERR.
      - ``LIMIT_y``
      - [12:0] L_y
 
-Unused bits read as zero. On a build with ``HDR_CONTEXTS`` below 16, ``LIMIT_y``
-for y at or above ``HDR_CONTEXTS`` reads as zero and keeps nothing. A write to
-it follows the rules of every other descriptor word: it completes with PSLVERR
-while the bank is in use or valid, and without error otherwise. The bank check is computed from the stored
-descriptor words in a four-cycle pipeline. A write to ``CTRL`` in the four cycles
-after a write to a descriptor word of the same bank (``CODE`` to ``LIMIT_y``), or
-after reset, waits until the check covers the current contents: it has up to three wait states when it
-follows the descriptor write back to back, and none when three idle cycles
-separate them. A write of one to ``CTRL`` valid completes with PSLVERR, leaving
-the bank invalid, unless every rule holds:
+On a build with ``HDR_CONTEXTS`` below 16, ``LIMIT_y`` for y at or above
+``HDR_CONTEXTS`` reads as zero and keeps nothing. A write to it follows the
+rules of every other descriptor word: it completes with PSLVERR while the bank
+is in use or valid, and without error otherwise. The bank check is computed from
+the stored descriptor words in a four-cycle pipeline. A write to ``CTRL`` in the
+four cycles after a write to a descriptor word of the same bank (``CODE`` to
+``LIMIT_y``), or after reset, waits until the check covers the current contents:
+it has up to three wait states when it follows the descriptor write back to
+back, and none when three idle cycles separate them. A write of one to ``CTRL``
+valid completes with PSLVERR, leaving the bank invalid, unless every rule holds:
 
 * m_h is 2 to 6, n_h = 2^m_h − 1, 0 < k_h < n_h, m_h·(n_h − k_h) ≤
   ``HDR_ROWS`` and m_h·n_h ≤ ``HDR_BITS`` (24 and 384 on the shipped builds);
@@ -1194,8 +1200,8 @@ both datapaths as a commit to both directions whose access completes at the
 second edge after the release, so the first ``STATUS`` read already shows it
 pending (or adopted, on a direction that was idle). Both datapaths keep
 running. Codewords in flight keep their profiles, and each direction adopts
-the reset profile by the rules of a commit. Events released while the register
-block is in reset are not counted.
+the reset profile by the rules of a commit. Events released at or before the
+edge of the release are not counted and set no ``IRQ_STATUS`` bit.
 
 The committed profiles belong to the register block and are reset with it, so
 no profile survives an interval in which both resets are asserted. A datapath
@@ -1243,6 +1249,9 @@ Requests that meet
      - the datapaths take the reset profile at the release of ``rst_n``, and
        adopt it again, unchanged, at their next boundary after the release of
        ``presetn``
+   * - A commit and the release of ``rst_n`` at the same edge
+     - each datapath that the commit names takes it as its current profile at
+       the release, with nothing pending
    * - With a burst open, an end mark at e and a start mark at s > e in one
        beat
      - the burst closes after symbol e and another opens at symbol s, with no
