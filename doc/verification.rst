@@ -64,6 +64,13 @@ Corner cases
        the lower score), ``test_chase_engine.py`` (``special_cases``),
        ``test_chase_model.py::test_equal_scores``
      - ``cp_equal_scores``
+   * - Two Chase failures close together, the second winner solved as the
+       first one's walk ends
+     - ``test_top_limits.py::test_reduced_rescue`` (``limit_close_failures``,
+       on the reduced build, pairs of failures that one flipped weak bit
+       rescues with 0, 1 or 2 hard successes between them at full rate, each
+       rescue released as the model gives it and without ``timeout``)
+     - none
    * - A transmit message ending on a beat boundary with a commit pending
        and no input after it
      - ``test_top.py::test_large_profile_tx_status_after_end`` (``STATUS``

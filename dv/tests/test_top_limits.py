@@ -57,7 +57,7 @@ def test_reduced_traffic():
 
 
 def test_reduced_rescue():
-    run("reduced", "limit_rescue")
+    run("reduced", "limit_rescue,limit_close_failures")
 
 
 def test_reduced_limit_above_contexts():

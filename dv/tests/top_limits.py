@@ -33,6 +33,10 @@ LIMIT_SUM_MAX = 4096
 # a header search that outlasts presetn, its handover and the LIMIT_y writes after it
 SEARCH_AFTER_PRESETN = 250
 
+# close pairs of Chase failures, and the hard successes that drain the engine after each
+CLOSE_PAIRS_RANDOM = 3
+CLOSE_DRAIN = 124
+
 
 def full_codes():
     """(m, n, k) of every full-length header code a bank can describe."""
@@ -462,3 +466,54 @@ async def limit_above_contexts(dut):
     bench.log.info(f"LIMIT_y for y = {contexts} to {SEQUENCES_MAX - 1} on free, valid, named and held banks, "
                    f"search of {busy} cycles from edge {start}, presetn at {reset.first}")
     await finish(bench, registers, coder, settle=1100, check_tx=False)
+
+
+@cocotb.test()
+async def limit_close_failures(dut):
+    """Pairs of Chase rescues with 0, 1 or 2 hard successes between them, each pair followed by
+    successes at full rate, against the model. Every rescue of the model must be released."""
+    bench, registers, coder = await setup(dut, seed_for(1707), 20000)
+    build, rng = bench.build, bench.rng
+    assert build.eta_max > 0, "no Chase engine on this build"
+    t, n = build.t_limit, build.n_max
+    profile = Profile(n, n - 2 * t, t, build.eta_max, 1, 0, 0x43)
+    assert profile.check(build), f"model refuses {profile}"
+    plan = Plan(bench, coder, build.reset_profile)
+    plan.commit(profile, plan.index)
+    plan.idle(4)
+
+    def successes(count):
+        for _ in range(count):
+            plan.codeword(errors=rng.randint(0, t))
+
+    def rescue():
+        sent, levels, clean = rescue_word(bench, coder, profile)
+        return plan.codeword(word=sent, levels=levels, clean=clean)
+
+    # The scoreboard takes the second failure of a pair with successes between as a run of its
+    # own and accepts a timeout there, so every rescue is also checked below. The successes after
+    # each pair free every context before the next one.
+    gaps = [0, 1, 2] + [rng.randint(0, 2) for _ in range(CLOSE_PAIRS_RANDOM)]
+    pairs = []
+    successes(CLOSE_DRAIN)
+    for gap in gaps:
+        first = rescue()
+        successes(gap)
+        pairs.append((gap, first, rescue()))
+        successes(CLOSE_DRAIN)
+    await plan.run(registers)
+
+    board = await finish(bench, registers, coder, check_tx=False)
+    plan.check_edges()
+    reports = {report["start_edge"]: report for report in board.rx.codewords()}
+    for number, (gap, *records) in enumerate(pairs):
+        for which, record in zip(("first", "second"), records):
+            where = f"pair {number} ({gap} between), {which} failure"
+            report = reports[plan.start + record["index"]]
+            assert report["rescued"] and report["released"] == record["word"], \
+                f"{where}: the model does not rescue the stimulus"
+            word, user = plan.released(record)
+            assert user["rescued"] and not user["uncorr"] and not user["timeout"], f"{where}: status {user}"
+            assert word == report["released"], f"{where}: released word differs from the model's"
+    bench.log.info(f"close failures: {len(pairs)} pairs with {', '.join(str(g) for g, *_ in pairs)} "
+                   f"successes between, t = {t}, n = {n}, eta = {profile.eta}")
