@@ -51,7 +51,8 @@ That script hands the link and the timing to OpenSTA alone, because OpenROAD
 also builds a database of every instance and needed more than 10 GB for the
 block. Every flow output stays under ``build/syn``, with one flow variant per
 top, and the log of a top is ``build/syn/<top>.log``. The run ends with an
-error when any unit failed.
+error when any unit failed, and ``syn/summary.sh`` fails it when any unit or
+the block has negative slack or a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -64,6 +65,9 @@ error when any unit failed.
      - the units of the block and the repeated modules of each unit
    * - ``syn/crs_rsfec.sdc``
      - constraints for the block and for every unit
+   * - ``syn/platform.tcl``
+     - the platform's message suppressions and the timing of clear-to-Q
+       arcs, sourced by every OpenROAD step
    * - ``syn/sta.tcl``
      - setup reports at the WC corner after synthesis
    * - ``syn/link_sta.tcl``, ``syn/link_timing.tcl``
@@ -100,6 +104,10 @@ Flow settings
    * - ``ADDER_MAP_FILE``
      - empty
      - the platform map uses half-adder cells that are dont_use
+   * - ``PLATFORM_TCL``
+     - ``syn/platform.tcl`` (``override``)
+     - replaces the platform's ``liberty_suppressions.tcl``, which it sources,
+       and turns on clear-to-Q arcs (section Constraints)
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``
      - ``2 2``, ``fake.*``
      - for later stages, the fakeram macros have no layout
@@ -131,10 +139,10 @@ which equals the large-build value for every unit.
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``N_MAX`` 1023
    * - ``crs_syndrome``
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``PAR`` 32, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``CTX_W`` 61 (the width of ``crs_hard_ctx_t``), ``OUT_GAP`` 11
+       ``CTX_W`` 67 (the width of ``crs_hard_ctx_t``), ``OUT_GAP`` 11
    * - ``crs_bm``
      - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 32, ``STAGES`` 3,
-       ``ITER_PER_STAGE`` 11, ``CTX_W`` 61
+       ``ITER_PER_STAGE`` 11, ``CTX_W`` 789 (the width of ``bm_ctx_t``)
    * - ``crs_chien_forney``, ``crs_encoder``
      - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``GF_POLY`` 1033, ``FCR`` 1
    * - ``crs_delay_buffer``
@@ -204,11 +212,31 @@ delay at BC is only about 60 % of that at WC (section Layout results).
 Synthesis keeps the clock port, where the clock is ideal and the two
 references are the same.
 
-``rst_n`` and ``presetn`` of ``crs_rsfec_top`` are false paths. Both assert
-asynchronously and are released inside the block by ``crs_reset_sync`` on a
-clock edge, so no timed path starts at either port. The exception applies to
-the whole block only. A unit's ``rst_n`` and ``rst_edge_n`` come from the
-synchronizer flops in the block and stay timed. There are no other exceptions.
+There are three timing exceptions:
+
+* ``rst_n`` and ``presetn`` of ``crs_rsfec_top`` are false paths
+  (``syn/crs_rsfec.sdc``). Both assert asynchronously and are released inside
+  the block by ``crs_reset_sync`` on a clock edge, so no timed path starts at
+  either port.
+* The timing of the linked block after synthesis treats the paths through the
+  synchronized resets ``dp_rst_n`` and ``apb_rst_n`` as false paths
+  (``syn/link_timing.tcl``). Each asserts with its reset port, without a
+  clock, and is one unbuffered net into every flop of its domain. Layout
+  buffers it and checks it as recovery and removal.
+* A unit run alone carries that reset on its ``rst_n`` port, and the paths
+  from the port through the clear-to-Q arc of a flop are false paths for the
+  same reason (``syn/crs_rsfec.sdc``). The recovery and removal checks from the
+  port stay, and so does every path from the unit's ``rst_edge_n``.
+
+Clear-to-Q and preset-to-Q arcs are timed in every step, which OpenSTA does
+only with ``sta_preset_clear_arcs_enabled`` set. ``syn/platform.tcl`` sets it
+for every OpenROAD step of the flow, and ``syn/link_timing.tcl`` and
+``syn/pnr_sta.tcl`` set it too. The edge copies ``dp_rst_edge_n`` and
+``apb_rst_edge_n`` assert on a clock edge and clear the flops that cross
+between the two reset domains (architecture document, section Profile
+handoff). A path from ``edge_s3`` of ``crs_reset_sync`` through the clear pin
+of such a flop must therefore meet setup at the next edge like any other
+register path.
 
 Before placement only data pins are checked. The reset nets have no buffers
 yet, so ``syn/sta.tcl`` turns off recovery and removal checks.
@@ -384,14 +412,15 @@ return of the delay buffer into the row mask.
 
 The linked block meets the clock with +207 ps, the worst slack of
 ``crs_regs`` alone, and +367 ps register to register, that of the linked
-``crs_hdr_dec``, so no path between units is worse. The block's timing run
-leaves out the paths through the four synchronized reset nets (``syn/link_timing.tcl``).
-Each leaves ``crs_reset_sync`` as one net through one gate into thousands of
-pins (6,595 for the datapath reset in an earlier run), because every unit was mapped with its
-reset as an ideal input port, and an earlier run of the block put the flop
-behind that gate at −33,482 ps. That figure is the delay of one unbuffered
-gate, not of a logic path, and layout buffers the net and checks it as
-recovery and removal. The run time of the block row is the wall-clock time of
+``crs_hdr_dec``, so no path between units is worse. That run left out the
+paths through all four synchronized reset nets, and the clear-to-Q arcs were
+not timed. ``dp_rst_n`` and ``apb_rst_n`` each leave ``crs_reset_sync`` as
+one net through one gate into thousands of pins (6,595 for the datapath
+reset), because every unit was mapped with its reset as an ideal input port,
+and the datapath reset put the flop behind that gate at −33,482 ps. That
+figure is the delay of one unbuffered gate, not of a logic path, so the two
+nets are false paths in the block's synthesis timing (section Constraints).
+The run time of the block row is the wall-clock time of
 the glue synthesis and the linked timing run in OpenSTA, taken from the times
 of the block's log and reports, because the flow logs no time or memory for a
 run in OpenSTA alone. The table that ``make synth`` prints therefore gives
@@ -413,6 +442,55 @@ shipped parameters. ``crs_regs`` has 1.1 % fewer cells and +207 ps instead of
 fewer, ``crs_chien_forney`` 0.4 % fewer (+928 ps instead of +901 ps),
 ``crs_lrs_select`` 0.1 % fewer (+880 ps instead of +807 ps) and
 ``crs_hdr_dec`` 0.06 % more (+367 ps instead of +357 ps).
+
+Reset edge copies
+~~~~~~~~~~~~~~~~~
+
+``dp_rst_edge_n`` and ``apb_rst_edge_n`` are timed in the linked block. Each
+drives only the flops that cross between the reset domains, unbuffered from
+``edge_s3`` of ``crs_reset_sync``. Their pin counts follow from fixed-width
+status, profile and tag registers, so they are the same in the large and the
+reduced build. In the
+RTL of the large build ``dp_rst_edge_n`` clears 135 flops (111 of them the
+``m_axis_rx_tvalid`` and ``m_axis_rx_tuser`` of ``crs_rx_out``) and
+``apb_rst_edge_n`` clears or presets 129, all in ``crs_regs``. The figures
+below are from the linked reduced block on commit 2fee58b (``make -C syn
+BUILD=reduced TIMING=1 unit-crs_rsfec_top`` over the reduced unit netlists),
+where synthesis removes nine constant ``m_axis_rx_tuser`` bits. The
+unbuffered net adds about 200 ps to 260 ps at its DFFHQx4 driver, well inside
+the slack, and the worst path through either net is not the block's worst
+(+163 ps, 435,386 cells, no failing endpoint).
+
+.. list-table:: Paths through the edge copies, linked reduced block, WC
+   :header-rows: 1
+
+   * - Net
+     - Loads
+     - Driver delay (ps)
+     - Worst path
+     - Slack (ps)
+   * - ``dp_rst_edge_n``
+     - 126
+     - 200
+     - ``m_axis_rx_tvalid`` of ``crs_rx_out`` into ``cnt_inc_q[20]`` of
+       ``crs_regs``
+     - +819
+   * - ``dp_rst_edge_n``
+     - 126
+     - 200
+     - ``status_live_q`` of ``crs_regs`` to ``apb_prdata[1]``
+     - +927
+   * - ``apb_rst_edge_n``
+     - 129
+     - 262
+     - ``check_wait_q[2]`` of ``crs_hbank`` into ``shadow_ok_q`` of
+       ``crs_regs``
+     - +810
+   * - ``apb_rst_edge_n``
+     - 129
+     - 213
+     - ``hbank_valid_q`` of ``crs_hbank`` to ``apb_prdata[0]``
+     - +784
 
 Units changed by errors-and-erasures decoding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -514,8 +592,7 @@ Paths fixed in the RTL
 
 Every path found by reading the RTL or by a report was checked in the timing
 reports, and each that missed was fixed in the RTL with the clock left at
-2,083 ps. There are no timing exceptions other than the false paths of the two
-reset ports.
+2,083 ps. The only timing exceptions are those of section Constraints.
 
 .. list-table::
    :header-rows: 1
@@ -757,7 +834,8 @@ codeword slots of two symbols each (``SLOTS``, ``ETA_MAX``), and the H banks of
 as the contexts of the ``crs_hdr_dec`` layout search. ``crs_syndrome``,
 ``crs_bm``, ``crs_encoder`` and ``crs_chase`` take a lower code limit
 (``PAR``), and ``crs_chien_forney`` a lower locator degree (``T_LIMIT``), so
-these layouts correct fewer errors than the block. The register stages stay
+these layouts correct fewer errors than the block. ``crs_bm`` also carries a
+context of 61 bits instead of the block's 789 (``CTX_W``). The register stages stay
 except where noted below, and the sums and selections over fewer corrections,
 lists, limits, parity symbols or locator terms are shorter than in the block.
 
@@ -791,7 +869,7 @@ macros). The full size is covered by ``make synth`` only.
      - 10,935
    * - ``crs_syndrome``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 8, ``GF_POLY`` 1033, ``FCR`` 1,
-       ``CTX_W`` 61, ``OUT_GAP`` 11 (t = 4)
+       ``CTX_W`` 67, ``OUT_GAP`` 11 (t = 4)
      - 19,366
    * - ``crs_rx_out``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4
@@ -1872,8 +1950,8 @@ calls ``make -C syn gates-synth``, which synthesizes every unit of
 twelve units as black boxes. ``BUILD=reduced`` selects the overrides
 ``REDUCED_PARAMS_<top>`` of ``syn/config.mk`` and the flow variant
 ``<top>_reduced``. The overrides follow from the top's reduced parameters as
-the large ones do, and ``CTX_W`` 61, ``OUT_GAP`` 11 and ``LATENCY`` 1012 are
-the same in every build. ``crs_regs`` is given its reset profile as a packed
+the large ones do, and ``CTX_W`` 67 of ``crs_syndrome``, ``OUT_GAP`` 11 and
+``LATENCY`` 1012 are the same in every build. ``crs_regs`` is given its reset profile as a packed
 number (4250687 for n 63, k 55, t 4, every other field 0), because the flow
 passes each override as one key and one value. The timing runs are skipped in
 the small and reduced builds, since their netlists only feed simulation

@@ -131,10 +131,10 @@ PNR_PARAMS_crs_soft_queue = CORR_LIMIT 4
 PNR_PARAMS_crs_lrs_select = GF_M 10 BEAT_SYMS 16 ETA_MAX 2 SLOTS 2
 
 # 97,619 cells at t = 16, 30,797 at t = 4 before the error evaluator was
-# sized by the parity count (not synthesized since). The only size parameter
-# is the code limit, so this build corrects fewer errors than the block. The
-# three stages and the iteration path stay, and the evaluator keeps t
-# coefficients.
+# sized by the parity count (not synthesized since). The code limit is lower,
+# so this build corrects fewer errors than the block, and the context is 61
+# bits wide instead of the block's 789. The three stages and the iteration
+# path stay, and the evaluator keeps t coefficients.
 PNR_PARAMS_crs_bm = GF_M 10 GF_POLY 1033 PAR 8 STAGES 3 ITER_PER_STAGE 4 CTX_W 61
 
 # The erasure unit is laid out at t = 4 like the solver, its nine steps

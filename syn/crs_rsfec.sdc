@@ -41,3 +41,13 @@ set_output_delay -clock $clk_name -min [expr {-$io_min}] {*}$port_reference [all
 if {$::env(DESIGN_NAME) eq "crs_rsfec_top"} {
   set_false_path -from [get_ports {rst_n presetn}]
 }
+
+# synchronized reset of a unit
+# A unit's rst_n is dp_rst_n or apb_rst_n of the block, which asserts without a
+# clock, so its paths through the clear-to-Q arcs of the flops are false paths,
+# as in the linked block. Its release stays timed by recovery and removal, and
+# rst_edge_n stays timed throughout.
+set unit_reset [get_ports -quiet rst_n]
+if {$::env(DESIGN_NAME) ne "crs_rsfec_top" && [llength $unit_reset] == 1} {
+  set_false_path -from $unit_reset -through [all_registers -output_pins]
+}

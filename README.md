@@ -159,7 +159,7 @@ from Verilator's random initial state with seed 1, and
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its catching test; fails on a survivor that is neither proved nor waived |
 | `make mutant-proofs` | reruns the equivalence proofs of `dv/mutants/proved.tsv` with eqy or SBY (outside CI) |
 | `make header-target` | header decoder model against exact ML on 20,000 (15,9) words |
-| `make synth` | synthesis of every unit of the block and timing of the linked block on ASAP7 (outside CI, needs `FLOW_HOME`) |
+| `make synth` | synthesis of every unit of the block and timing of the linked block on ASAP7; fails on negative slack or a failing endpoint in any unit or the block (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | placement, routing and sign-off timing of every unit of the block on ASAP7, one unit at a time, `crs_chase` and `crs_hdr_dec` flat at reduced lane and context counts, `crs_hdr_ctx` also on its own; fails when any unit has not passed (outside CI, needs `FLOW_HOME`) |
 | `make gates` | the reduced build's netlist, synthesized unit by unit and joined into one file (`make gates-netlist`), from reset out of X in Icarus (`make gates-reset`) and one top-level cocotb case in Verilator (`make gates-test`) (outside CI, needs `FLOW_HOME`) |
 
@@ -191,7 +191,7 @@ from Verilator's random initial state with seed 1, and
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | with errors-and-erasures decoding (commit 41297c8): eight cores shared with one layout's detailed routing (2 threads), a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 1,425 s (24 minutes) in all, of it 815 s test (455 passed), the rest `make venv`, `make lint-elab`, coverage, formal and mutants (68 rows); on the earlier suite (302 tests, 56 mutant rows), two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
-| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, paths through the four synchronized reset nets left to layout; the units changed or added by errors-and-erasures decoding alone on their current RTL (`make -C syn unit-<unit>`, see Known issues), worst +269 ps (`crs_regs`, 142,952 cells), `crs_chase` and the linked block not run again | `make synth`, `make -C syn unit-<unit>` |
+| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, in a run that left out the paths through all four synchronized reset nets and did not time clear-to-Q arcs; the paths through the two reset edge copies meet it with +784 ps or more in the linked reduced block on commit 2fee58b; the units changed or added by errors-and-erasures decoding alone on their current RTL (`make -C syn unit-<unit>`, see Known issues), worst +269 ps (`crs_regs`, 142,952 cells), `crs_chase` and the linked block not run again | `make synth`, `make -C syn unit-<unit>` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
 (`make -C syn pnr-<unit>`), with every net routed, no DRC violation and no
@@ -412,12 +412,15 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   the implementation document's Results table. The units that have changed
   since were synthesized alone (see the item above), and the linked block has
   not been timed again with them.
-- The block's timing after synthesis leaves out the paths through the four
-  synchronized reset nets. Each is one net from `crs_reset_sync` into
+- The block's timing after synthesis leaves out the paths through
+  `dp_rst_n` and `apb_rst_n`. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
   input port, and it is buffered only in layout, which has not been run on the
   block. Unbuffered, the datapath reset put one flop at −33,482 ps in the
-  first timing run of the linked block (`make synth`).
+  first timing run of the linked block (`make synth`). The edge copies
+  `dp_rst_edge_n` and `apb_rst_edge_n` drive 135 and 129 flops and are timed
+  through their clear-to-Q arcs (implementation document, section Reset edge
+  copies). The large block has not been linked with them timed.
 - The header search proof cuts the contexts' branch decisions, so it covers
   the extension count for any decisions only. The soft-queue, encoder and
   receive front-end proofs read internal registers of their units, so a change
