@@ -598,6 +598,30 @@ read before and after the reset and must equal the last accepted write with
 its unused bits zero. Both valid bits must be clear after the reset, and
 ``CTRL`` alone must make bank 0 valid again.
 
+``test_top_header.py::test_large_bank_rules`` and ``test_small_traffic``
+(``ctrl_upper_bits``) write ``CTRL`` with bit 0 clear and one or more of bits 1
+to 31 set, to both banks before any of their words is written and to bank 1
+with a legal descriptor. Every write must complete without PSLVERR and leave
+the bank invalid in ``CTRL`` and ``STATUS``. A write of ones without byte 0
+must leave valid as it was, and a write of 0xFFFFFFFE must clear a valid bank.
+No word of bank 0 is written, because ``bank_and_traffic`` expects a refusal
+when it sets valid on that bank before programming it.
+
+``test_top_header.py::test_large_search_corners`` and ``test_small_search``
+(``step_limit_rebank``) run a search of about 600 cycles on an RS(7,3) bank
+with S = 760, then clear the bank, write S = 20 and L_0 = 5 and make it valid
+again before the next header. ``crs_hdr_dec_chk`` must hold the second search
+to the limit of its own bank.
+
+``test_top_header.py::test_large_busy_edge`` and ``test_small_busy_edge``
+(``unused_rows``) fill rows 12 to 23 of an RS(7,3) bank with nonzero words and
+send clean header codewords that fail the parity of some of those rows. Each
+header ends 12 cycles after the end of the previous decode by D = 3, so a
+header whose check took the unused rows would be searched, and the next one
+would be released with ``timeout``. ``unused_rows_random`` does the same with
+a random code and random settings on each bank, random words in the unused
+rows and in the unused columns of the used rows, and clean and noisy headers.
+
 Elaboration checks
 ------------------
 

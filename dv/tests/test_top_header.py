@@ -44,11 +44,11 @@ def test_large_target_words():
 
 
 def test_large_search_corners():
-    run("large", "search_corners")
+    run("large", "search_corners,step_limit_rebank")
 
 
 def test_large_bank_rules():
-    run("large", "bank_rules")
+    run("large", "ctrl_upper_bits,bank_rules")
 
 
 def test_large_reset_in_search():
@@ -60,7 +60,7 @@ def test_large_worst_case():
 
 
 def test_small_traffic():
-    run("small", "bank_and_traffic,bank_rules")
+    run("small", "ctrl_upper_bits,bank_and_traffic,bank_rules")
 
 
 def test_small_bank_presetn():
@@ -68,7 +68,7 @@ def test_small_bank_presetn():
 
 
 def test_small_search():
-    run("small", "reset_in_search,worst_case_words")
+    run("small", "reset_in_search,worst_case_words,step_limit_rebank")
 
 
 def test_large_presetn_at_strobe():
@@ -76,8 +76,8 @@ def test_large_presetn_at_strobe():
 
 
 def test_large_busy_edge():
-    run("large", "busy_edge")
+    run("large", "busy_edge,unused_rows,unused_rows_random")
 
 
 def test_small_busy_edge():
-    run("small", "busy_edge")
+    run("small", "busy_edge,unused_rows,unused_rows_random")

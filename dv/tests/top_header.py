@@ -1,3 +1,5 @@
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
@@ -7,9 +9,10 @@ from crs_model.header import (LOW_CONFIDENCE, RECEIVED, HeaderSettings, _search,
                               decode_batch, rank_permutations)
 from crs_model.header_bench import CORRELATION, TARGET, header_words
 from crs_model.header_codes import header_code, join_levels, split_levels
-from crs_model.regs import HBANK_BASE, STATUS
-from crs_model.rx_header import (CHECK_CYCLES, CODE, CTRL, LIMIT, METRIC0, METRIC1, SEARCH, STEPS,
-                                 BankDescriptor, bank_writes, offset_mask, pack_header)
+from crs_model.regs import HBANK_BASE, STATUS, STATUS_BANK_VALID
+from crs_model.rx_header import (CHECK_CYCLES, CODE, CTRL, LIMIT, METRIC0, METRIC1, ROW_WORDS, ROWS,
+                                 SEARCH, STEPS, BankDescriptor, bank_writes, h_rows, offset_mask,
+                                 pack_header)
 
 from tb import apb as regs
 from tb.fields import rx_out_user, unpack_symbols
@@ -45,10 +48,11 @@ def payload_profile(build, tag, hbank=1, n=None, t=4):
     return Profile(n, n - 2 * t, t, 0, 0, hbank, tag)
 
 
-async def program_bank(registers, index, code, settings, rows=True, valid=True):
-    """Rows (optional) and descriptor back to back, then CTRL valid. Returns the last record."""
+async def program_bank(registers, index, code, settings, rows=True, valid=True, values=None):
+    """Rows (optional, `values` in place of those of the code) and descriptor back to back, then
+    CTRL valid. Returns the last record."""
     base = HBANK_BASE[index]
-    writes = [(o, v) for o, v in bank_writes(code, settings) if rows or o >= CTRL]
+    writes = [(o, v) for o, v in bank_writes(code, settings, rows=values) if rows or o >= CTRL]
     accesses = [(True, base + o, v, 0xF) for o, v in writes]
     if valid:
         accesses.append((True, base + CTRL, 1, 0xF))
@@ -241,6 +245,23 @@ def sequence_paths(code, levels, settings):
     return paths
 
 
+def filled_rows(code, rng, columns=False):
+    """Rows of H as a bank holds them, with random words in the rows past the code and, with
+    columns, random bits past the code's columns of its own rows."""
+    width = 32 * ROW_WORDS
+    rows = [row | (rng.getrandbits(width - code.bits) << code.bits if columns else 0)
+            for row in h_rows(code)]
+    rows += [rng.getrandbits(width) | 1 for _ in range(code.parity_bits, ROWS)]
+    return tuple(rows)
+
+
+def caught_by_spare_rows(code, rows, bits):
+    """A word that fails the parity of some row past the code, so a check over every row of the
+    bank takes it for a corrupted one."""
+    value = sum(int(bit) << b for b, bit in enumerate(bits))
+    return any(bin(row & value).count("1") & 1 for row in rows[code.parity_bits:])
+
+
 def busy_pairs(bench, coder, profile, code, settings, pairs, gaps=None):
     """Pairs of headers, the second one's last beat at its offset from the end of the first one's
     decode, each pair clear of the one before."""
@@ -264,6 +285,47 @@ def busy_pairs(bench, coder, profile, code, settings, pairs, gaps=None):
 
 
 # tests
+
+@cocotb.test()
+async def ctrl_upper_bits(dut):
+    """CTRL writes with valid clear and other bits set, to banks never written and to one with
+    legal contents, leave the bank invalid; a write without byte 0 leaves valid as it was."""
+    bench, registers, coder = await setup(dut, seed_for(1111), 4000, galois_checks=False)
+    code = header_code(15, 9)
+    upper = (0x0000_0002, 0x0000_0100, 0x8000_0000, 0xFFFF_FFFE)
+    problems = []
+
+    async def probe(index, data, valid, strobes=0xF):
+        base = HBANK_BASE[index]
+        record = await registers.write(base + CTRL, data, strobes)
+        ctrl = await registers.read(base + CTRL)
+        status = await registers.read(STATUS)
+        seen = status.data >> (STATUS_BANK_VALID + index) & 1
+        if record.slverr or ctrl.data != valid or seen != valid:
+            problems.append(f"bank {index} CTRL <= 0x{data:08x} strobes 0x{strobes:x}: pslverr "
+                            f"{int(record.slverr)}, CTRL reads 0x{ctrl.data:x}, STATUS valid {seen}, "
+                            f"expected {valid}")
+
+    # both banks as after power-up, no word written
+    for index in (1, 0):
+        for data in upper:
+            await probe(index, data, 0)
+        await probe(index, 0xFFFF_FFFF, 0, strobes=0xE)
+
+    # bank 1 with a legal descriptor, valid set and cleared by CTRL alone
+    assert not (await program_bank(registers, 1, code, TARGET, valid=False)).slverr
+    for data in upper:
+        await probe(1, data, 0)
+    await probe(1, 0xFFFF_FFFF, 0, strobes=0xE)
+    await probe(1, 0x0000_0001, 1)
+    await probe(1, 0xFFFF_FFFE, 1, strobes=0xE)
+    await probe(1, 0xFFFF_FFFE, 0)
+
+    for problem in problems:
+        bench.log.error(problem)
+    assert not problems, problems[0]
+    await finish(bench, registers, coder, settle=20, check_tx=False)
+
 
 @cocotb.test()
 async def bank_and_traffic(dut):
@@ -884,3 +946,171 @@ async def busy_edge(dut):
     if failure:
         raise failure
 
+
+@cocotb.test()
+async def step_limit_rebank(dut):
+    """A search of about 600 cycles on bank 0, then the bank cleared, given S = 20 and L_0 = 5,
+    made valid again and named once more for one more searched header."""
+    bench, registers, coder = await setup(dut, seed_for(1110), 20000)
+    build = bench.build
+    code = header_code(7, 3)
+    base = HBANK_BASE[0]
+    long = HeaderSettings(limits=(273,), delta_t=4, bias=100, table=CORRELATION)
+    short = replace(long, limits=(5,), step_limit=20)
+    assert not (await program_bank(registers, 0, code, long)).slverr
+    profile = payload_profile(build, 0xA1)
+    await registers.commit(profile, regs.COMMIT_RX)
+
+    # three confident wrong bits, the longest search of the set
+    _, levels = noisy_words(code, 40, None, 81, errors=3)
+    results = [decode(code, row, long) for row in levels]
+    first = max(range(len(levels)),
+                key=lambda n: results[n].cycles if results[n].flag == LOW_CONFIDENCE else -1)
+    second = next(n for n in range(len(levels)) if n != first and results[n].flag != RECEIVED)
+    assert results[first].cycles > 500, f"longest search {results[first].cycles} cycles"
+    bench.log.info(f"first search {results[first].cycles} cycles, second under S = 20: "
+                   f"{decode(code, levels[second], short).cycles} cycles")
+
+    traffic = HeaderPlan(bench, coder, profile, code, long)
+    traffic.header(levels[first], "long search")
+    traffic.wait_free()
+    await traffic.run(registers)
+    await bench.rx_drain()
+
+    # bank 0 released, then given the short step limit
+    await registers.commit(payload_profile(build, 0xA2, hbank=0), regs.COMMIT_RX)
+    await ClockCycles(dut.clk, 4)
+    await expect_write(registers, base + CTRL, 0, False, "valid clear on an unused bank")
+    await write_words(registers, [(base + STEPS, short.step_limit), (base + LIMIT, short.limits[0])])
+    await expect_write(registers, base + CTRL, 1, False, "valid with S = 20")
+    await registers.commit(profile, regs.COMMIT_RX)
+
+    again = HeaderPlan(bench, coder, profile, code, short)
+    again.header(levels[second], "short step limit")
+    again.wait_free()
+    await again.run(registers)
+
+    board, failure = await check(bench, registers, coder, "step limit of a new bank")
+    problems = []
+    for model_record in board.rx.headers.records():
+        found = header_problems(bench, model_record)
+        if model_record["outcome"] in ("busy", "overrun"):
+            found.append(f"model outcome {model_record['outcome']}")
+        if found:
+            problems.append(f"header at edge {model_record['start_edge']}: {'; '.join(found)}")
+    for text in problems:
+        bench.log.error(text)
+    assert len(board.rx.headers.records()) == 2 and not problems, \
+        problems[0] if problems else f"{len(board.rx.headers.records())} headers"
+    if failure:
+        raise failure
+
+
+@cocotb.test()
+async def unused_rows(dut):
+    """Clean RS(7,3) headers on a bank whose rows 12 to 23 hold nonzero words, each ending twelve
+    cycles after the end of the decode of the one before."""
+    bench, registers, coder = await setup(dut, seed_for(1109), 20000)
+    build = bench.build
+    code = header_code(7, 3)
+    settings = HeaderSettings.uniform(4, 60, delta_t=4, bias=-3, table=CORRELATION)
+    rows = filled_rows(code, bench.rng)
+    assert not (await program_bank(registers, 0, code, settings, values=rows)).slverr
+    profile = payload_profile(build, 0xB1)
+    await registers.commit(profile, regs.COMMIT_RX)
+
+    # codewords that some spare row would reject
+    rng = np.random.default_rng(91)
+    sent = code.encode(rng.integers(0, 2, (64, code.info_bits)))
+    sent = [bits for bits in sent if caught_by_spare_rows(code, rows, bits)][:16]
+    assert len(sent) == 16, f"only {len(sent)} codewords fail a spare row"
+    words = [join_levels(bits, rng.integers(1, 4, code.bits)) for bits in sent]
+
+    traffic = HeaderPlan(bench, coder, profile, code, settings)
+    descriptor = BankDescriptor.from_settings(code, settings)
+    for levels in words:
+        record = traffic.header(levels, "clean")
+        assert record["result"].flag == RECEIVED and record["decoded"]
+        decode_end = record["end"] + descriptor.decode_time(record["result"]) - 1
+        traffic.plan.filler()
+        traffic.plan.idle(decode_end + 12 - traffic.plan.index)
+    await traffic.run(registers)
+
+    board, failure = await check(bench, registers, coder, "unused rows")
+    traffic.plan.check_edges()
+    headers = board.rx.headers.records()
+    problems = []
+    for model_record in headers:
+        found = header_problems(bench, model_record)
+        if model_record["outcome"] != "received":
+            found.append(f"model outcome {model_record['outcome']}")
+        if found:
+            problems.append(f"header at edge {model_record['start_edge']}: {'; '.join(found)}")
+    for text in problems:
+        bench.log.error(text)
+    assert len(headers) == len(words) and not problems, \
+        problems[0] if problems else f"{len(headers)} headers"
+    if failure:
+        raise failure
+
+
+@cocotb.test()
+async def unused_rows_random(dut):
+    """Random codes and settings on both banks, random words in the rows and columns that the
+    codes do not use, and clean and noisy headers."""
+    bench, registers, coder = await setup(dut, seed_for(1112), 60000)
+    build, rng = bench.build, bench.rng
+    codes = rng.sample([(7, 3), (7, 5), (15, 11), (31, 27)], 2)
+    plans = []
+    for index, (n, k) in enumerate(codes):
+        code = header_code(n, k)
+        mode = rng.choice(("cyclic", "squaring", "hybrid"))
+        count = {"cyclic": code.n, "squaring": code.m, "hybrid": code.m * code.n}[mode]
+        sequences = rng.randint(1, min(16, count))
+        budget = BankDescriptor.from_settings(code, HeaderSettings.uniform(
+            1, 1, delta_t=4, bias=-3, table=CORRELATION)).extension_budget()
+        longest = min(budget, 4096 // sequences, code.info_bits + 100)
+        limits = tuple(rng.randint(code.info_bits + 8, longest) for _ in range(sequences))
+        settings = HeaderSettings(limits=limits, delta_t=rng.choice((2, 4, 8)),
+                                  bias=rng.choice((-6, -3, 0)), table=CORRELATION, mode=mode)
+        rows = filled_rows(code, rng, columns=True)
+        assert not (await program_bank(registers, index, code, settings, values=rows)).slverr, \
+            f"bank {index} refused RS({n},{k}) {settings}"
+        bench.log.info(f"bank {index}: RS({n},{k}) {mode}, Y {sequences}, limits {limits}, "
+                       f"delta-T {settings.delta_t}, B {settings.bias}")
+        plans.append((code, settings))
+
+    # clean words, then one to three confident wrong bits
+    seeds = np.random.default_rng(rng.getrandbits(32))
+    for index, (code, settings) in enumerate(plans):
+        profile = payload_profile(build, 0xC1 + index, hbank=index + 1)
+        await registers.commit(profile, regs.COMMIT_RX)
+        traffic = HeaderPlan(bench, coder, profile, code, settings)
+        for number in range(12):
+            sent = code.encode(seeds.integers(0, 2, code.info_bits))
+            confidence = seeds.integers(0, 4, code.bits)
+            hard = sent.copy()
+            if number % 3:
+                flips = seeds.choice(code.bits, number % 3 + (number > 6), replace=False)
+                hard[flips] ^= 1
+                confidence[flips] = seeds.integers(0, 3, len(flips))
+            traffic.wait_free()
+            traffic.header(join_levels(hard, confidence), "random")
+        traffic.wait_free()
+        await traffic.run(registers)
+        await bench.rx_drain()
+        traffic.plan.check_edges()
+
+    board, failure = await check(bench, registers, coder, "unused rows, random")
+    problems = []
+    for model_record in board.rx.headers.records():
+        found = header_problems(bench, model_record)
+        if model_record["outcome"] in ("busy", "overrun"):
+            found.append(f"model outcome {model_record['outcome']}")
+        if found:
+            problems.append(f"header at edge {model_record['start_edge']}: {'; '.join(found)}")
+    for text in problems:
+        bench.log.error(text)
+    assert not problems, problems[0]
+    if failure:
+        raise failure
