@@ -81,6 +81,15 @@ Corner cases
        ``test_model.py::test_tx_adopt_at_message_end`` and
        ``test_status_commit_edges``
      - none
+   * - The transmit output rate after input gaps and output stalls
+     - ``test_top.py::test_large_tx`` and ``test_small_tx``
+       (``output_rate``, 16 trials of random input gaps, output stalls and
+       commits at I = 1, 2 and 4, each ending in continuous input with
+       ``m_axis_tx_tready`` high. Every run of edges from T on with both
+       high must carry a transfer at every edge from T + N, where N is the
+       latency of a beat into an empty encoder, and every beat is compared
+       with the model)
+     - none
    * - A header whose last beat comes at the end of the decode before it
      - ``test_top_header.py::test_large_busy_edge`` and ``test_small_busy_edge``
        (pairs of headers, the second ending from three edges before to two

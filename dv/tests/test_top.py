@@ -91,7 +91,7 @@ def test_large_registers():
 
 
 def test_large_tx():
-    run("large", "top_tx", "transmit,loopback")
+    run("large", "top_tx", "transmit,loopback,output_rate")
 
 
 def test_large_tx_resets():
@@ -107,7 +107,7 @@ def test_small_framing():
 
 
 def test_small_tx():
-    run("small", "top_tx", "transmit,loopback")
+    run("small", "top_tx", "transmit,loopback,output_rate")
 
 
 def test_small_soak():

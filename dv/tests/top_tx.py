@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 import reedsolo
 from cocotb.triggers import ClockCycles, RisingEdge
-from crs_model import channel
+from crs_model import Profile, channel
 
 from tb import apb as regs
 from tb.fields import tx_out_user, unpack_symbols
@@ -363,3 +363,167 @@ async def resets(dut):
     following = messages[messages.index(flight) + 1]
     assert following["profile"] == reset and following["last"] < left, \
         "message after presetn not under the reset profile or not sent out"
+
+
+# latency of a beat into an empty encoder (Transmit encoder, Parity)
+EMPTY_LATENCY = {10: 63, 8: 59}
+
+
+def depth_profile(build, rng, tag):
+    ilv = rng.choice((0, 1, 2))
+    n = rng.randint(11 * build.w, min(build.n_max, 64 * build.w >> ilv))
+    t = rng.randint(1, build.t_limit)
+    profile = Profile(n, n - 2 * t, t, tag=tag, ilv=ilv)
+    assert profile.check(build), f"{profile} breaks the commit rules"
+    return profile
+
+
+def pause_runs(rng, cycles, run, pause):
+    levels = []
+    paused = rng.random() < 0.5
+    while len(levels) < cycles:
+        levels += [paused] * rng.randint(*(pause if paused else run))
+        paused = not paused
+    return levels[:cycles]
+
+
+def rate_trial(rng, latency):
+    """Input and output pause levels of one trial, a pair for every cycle: a prelude of random
+    gaps and stalls whose last pause ends in its last cycle, then a stretch without pauses."""
+    cycles = rng.randint(16, 96)
+    inputs = pause_runs(rng, cycles, (1, 24), (1, 8))
+    outputs = pause_runs(rng, cycles, (1, 24), (1, 12))
+    ending = rng.choice(("input", "output", "both"))
+    if ending != "output":
+        gap = rng.choice(((1, 8), (1, 8), (9, latency), (latency, latency + 24)))
+        gap = rng.randint(*gap)
+        inputs = inputs[:max(0, cycles - gap)] + [True] * gap
+        outputs = [False] * (len(inputs) - len(outputs)) + outputs
+    if ending != "input":
+        stall = rng.randint(1, 16)
+        outputs[-stall:] = [True] * stall
+    stretch = latency + rng.randint(16, 64)
+    return inputs + [False] * stretch, outputs + [False] * stretch
+
+
+def full_rate_runs(levels, base, latency):
+    """(T, E, gaps) of every run of edges from T to E with s_axis_tx_tvalid and m_axis_tx_tready
+    high at each and E at least T + latency, with the edges of the run that had no transfer out."""
+    runs, start = [], None
+    for offset, (in_valid, _, _, out_ready, _) in enumerate(levels + [(0, 0, 0, 0, 0)]):
+        edge = base + offset
+        if in_valid and out_ready:
+            start = edge if start is None else start
+            continue
+        if start is not None and edge - 1 >= start + latency:
+            gaps = [e for e in range(start, edge) if not levels[e - base][4]]
+            runs.append((start, edge - 1, gaps))
+        start = None
+    return runs
+
+
+def spans(edges):
+    """Sorted edges as (first, last) spans of consecutive edges."""
+    result = []
+    for edge in edges:
+        if result and result[-1][1] == edge - 1:
+            result[-1][1] = edge
+        else:
+            result.append([edge, edge])
+    return [tuple(span) for span in result]
+
+
+def describe_run(levels, base, latency, commits, messages, run):
+    start, end, gaps = run
+    late = [e for e in gaps if e >= start + latency]
+    window = range(max(base, start - 2 * latency), start)
+    lows = {name: spans([e - start for e in window if not levels[e - base][index]])
+            for index, name in ((0, "s_axis_tx_tvalid"), (1, "s_axis_tx_tready"), (3, "m_axis_tx_tready"))}
+    nearby = [(edge - start, profile.tag, profile.depth, profile.n, profile.k)
+              for edge, profile in commits if start - 2 * latency <= edge <= end]
+    flight = [(m["tag"], m["profile"].depth, m["start_edge"] - start,
+               None if m["end_edge"] is None else m["end_edge"] - start)
+              for m in messages if m["start_edge"] <= end and (m["end_edge"] or end) >= start - 2 * latency]
+    return (f"run from T = {start} to {end}: a full beat expected at every edge from T + {latency}, "
+            f"none left at T + {[e - start for e in late[:8]]} (m_axis_tx_tvalid "
+            f"{[levels[e - base][2] for e in late[:8]]}); low before T over offsets {lows}; "
+            f"commits (offset, tag, I, n, k) {nearby}; messages (tag, I, first, last) {flight}")
+
+
+@cocotb.test()
+async def output_rate(dut):
+    bench, registers, coder = await setup(dut, seed_for(904), 40000)
+    build, rng = bench.build, bench.rng
+    latency = EMPTY_LATENCY[build.m]
+    trials = 16
+
+    # pause schedule and commits of every trial
+    inputs, outputs, commit_plan = [], [], []
+    for number in range(trials):
+        first = len(inputs)
+        trial_inputs, trial_outputs = rate_trial(rng, latency)
+        inputs += trial_inputs
+        outputs += trial_outputs
+        if rng.random() < 0.8:
+            commit_plan.append(rng.randint(first, len(inputs) - latency))
+    commit_plan.sort()
+
+    def schedule(levels):
+        yield from levels
+        while True:
+            yield False
+
+    # per-edge levels: input valid and ready, output valid and ready, a transfer out
+    levels = []
+    base = bench.now() + 1
+
+    async def sample():
+        signals = (dut.s_axis_tx_tvalid, dut.s_axis_tx_tready, dut.m_axis_tx_tvalid, dut.m_axis_tx_tready)
+        while True:
+            await RisingEdge(dut.clk)
+            values = [int(signal.value) for signal in signals]
+            levels.append((*values, values[2] & values[3]))
+
+    async def feed():
+        while True:
+            if bench.tx_source.count() < 2:
+                bench.tx_send([rng.getrandbits(build.m) for _ in range(8 * build.w)])
+            await RisingEdge(dut.clk)
+
+    cocotb.start_soon(sample())
+    await RisingEdge(dut.clk)
+    start = bench.now()
+    bench.tx_source.set_pause_generator(schedule(inputs))
+    bench.tx_sink.set_pause_generator(schedule(outputs))
+    feeder = cocotb.start_soon(feed())
+
+    # commits at planned cycles, each one left to complete before the next
+    commits = []
+    for number, cycle in enumerate(commit_plan):
+        if bench.now() < start + cycle:
+            await ClockCycles(dut.clk, start + cycle - bench.now())
+        profile = depth_profile(build, rng, 1 + number)
+        record = await registers.commit(profile, regs.COMMIT_TX)
+        commits.append((record.edge, profile))
+    if bench.now() < start + len(inputs):
+        await ClockCycles(dut.clk, start + len(inputs) - bench.now())
+    feeder.cancel()
+    await tx_quiet(bench)
+
+    # runs of full rate against the latency bound
+    sent = {base + offset for offset, level in enumerate(levels) if level[4]}
+    assert sent == {edge for edge, _, _ in bench.tx_out if edge >= base}, "edge numbering of the levels is off"
+    runs = full_rate_runs(levels, base, latency)
+    offsets = [max(gaps) - first for first, _, gaps in runs if gaps]
+    late = [(first, last, gaps) for first, last, gaps in runs if gaps and max(gaps) >= first + latency]
+    depths = sorted({profile.depth for _, profile in commits})
+    board = await finish(bench, registers, coder, settle=10)
+    messages = board.tx.messages()
+    for run in late[:4]:
+        bench.log.error(describe_run(levels, base, latency, commits, messages, run))
+    bench.log.info(f"output rate: {len(runs)} runs of at least {latency} cycles over {len(levels)} cycles, "
+                   f"{len(commits)} commits of depths {depths}, last gap at T + {max(offsets, default=None)} "
+                   f"at most, T + {latency - 1} in {offsets.count(latency - 1)} runs")
+    assert len(runs) >= trials, f"only {len(runs)} runs at full rate for {trials} trials"
+    assert not late, f"{len(late)} runs left an edge without a full beat at or after T + {latency}, " \
+                     f"first {describe_run(levels, base, latency, commits, messages, late[0])}"
