@@ -185,9 +185,11 @@ PNR_PARAMS_crs_chase = GF_M 10 BEAT_SYMS 4 N_MAX 63 ETA_MAX 1 GF_POLY 1033 FCR 1
 # 60,703 cells with two banks of 24 rows of 64 bits in flops. Most of the rest
 # is the bound check of the 16 extension limits of each bank, one product a
 # limit, so the banks keep the limits of two sequences, as many as the two
-# contexts of the crs_hdr_dec layout search: 30,901 cells. The counter read
-# and the four check stages stay.
-PNR_PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10 HDR_ROWS 24 HDR_BITS 64 HDR_SEQS 2
+# contexts of the crs_hdr_dec layout search: 30,901 cells. Detailed routing of
+# that size did not converge in over 70 minutes, so the banks are also cut to
+# the 18 rows of 32 bits of the crs_hdr_dec layout. The counter read and the
+# four check stages stay.
+PNR_PARAMS_crs_regs = BEAT_SYMS 48 N_MAX 1023 ETA_MAX 5 GF_M 10 HDR_ROWS 18 HDR_BITS 32 HDR_SEQS 2
 
 # small build, for the gate-level checks
 # RESET_PROFILE is the packed crs_profile_t of n 255, k 223, t 16, every other
