@@ -48,10 +48,12 @@ read_sdc $::env(SDC_FILE)
 # through the clear-to-Q arcs are timed here.
 set sta_preset_clear_arcs_enabled 1
 set reset_nets [get_nets -quiet {dp_rst_n apb_rst_n}]
-if {[llength $reset_nets] != 2} {
+if {$::env(DESIGN_NAME) eq "crs_rsfec_top" && [llength $reset_nets] != 2} {
   error "reset nets dp_rst_n and apb_rst_n not found in the linked block"
 }
-set_false_path -through $reset_nets
+if {[llength $reset_nets]} {
+  set_false_path -through $reset_nets
+}
 
 # cells and area, linked units included
 foreach lib_cell [get_lib_cells */*] {
