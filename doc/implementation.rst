@@ -1503,6 +1503,43 @@ cores), and peak memory is the largest of any step.
      - 16 to global routing, then more than 70 of routing
      - 11.9 (routing)
      - own flop
+   * - ``crs_syndrome`` (third attempt, 67-bit context)
+     - ``BEAT_SYMS`` 4, ``PAR`` 8, ``CTX_W`` 67, ``OUT_GAP`` 11
+     - 7842aff
+     - 19,571
+     - 20,538
+     - +657 / +1,218
+     - +61 / +10
+     - 0
+     - yes
+     - 49
+     - 6.0
+     - own flop
+   * - ``crs_chase``
+     - ``BEAT_SYMS`` 4, ``N_MAX`` 63, ``ETA_MAX`` 1, ``LANES`` 1, ``PAR`` 4,
+       ``FIFO_DEPTH`` 2, ``CONTEXTS`` 2
+     - 7842aff
+     - 45,917
+     - 47,251
+     - +766 / +1,274
+     - +51 / +11
+     - 0
+     - yes
+     - 89
+     - 12.6
+     - own flop
+
+The runs on commit 7842aff are the first with the clear-to-Q arcs timed
+(section Constraints). Their setup figures are from ``make -C syn
+pnr-recheck-<unit>`` under the current constraints. The sign-off at the end of
+each run still timed the paths from the unit's ``rst_n`` port through the
+clear arcs, which are now false paths, and its worst setup paths were of that
+kind: +235 ps for ``crs_syndrome`` and −58 ps on 19 endpoints for
+``crs_chase`` at WC. Hold is the same in both timings. The layouts of every
+earlier row were signed off without the clear-to-Q arcs, and their databases
+are not kept, so they have not been timed again. At the same parameters the
+Chase engine maps to 45,917 cells on its current RTL against 34,031 on
+f3898a9, before errors-and-erasures decoding.
 
 The delay buffer's second run with its macros placed by script repairs hold
 to 50 ps before routing, as the encoder's third attempt does, and passes at
