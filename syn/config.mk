@@ -163,8 +163,10 @@ PNR_UTILIZATION_crs_hdr_ctx = 25
 # and the cycle counts stay, and the syndrome trees, rank lanes, symbol
 # gathers and winner tree are shorter. The parity sum of a context keeps its
 # five levels, and the worst path lies inside a context, because the winner
-# choice is over two sequences instead of 16.
-PNR_PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48 HDR_CONTEXTS 2 HDR_ROWS 18 HDR_BITS 32
+# choice is over two sequences instead of 16. Detailed routing of that size
+# held more than 12 GB, so the layout keeps one context, which leaves the
+# winner choice out.
+PNR_PARAMS_crs_hdr_dec = GF_M 10 BEAT_SYMS 48 HDR_CONTEXTS 1 HDR_ROWS 18 HDR_BITS 32
 PNR_UTILIZATION_crs_hdr_dec = 25
 
 # The Chase engine is laid out flat with one lane, which covers every pattern
