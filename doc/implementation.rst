@@ -1528,6 +1528,30 @@ cores), and peak memory is the largest of any step.
      - 89
      - 12.6
      - own flop
+   * - ``crs_regs`` (second attempt)
+     - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10, ``HDR_ROWS`` 18, ``HDR_BITS`` 32, ``HDR_SEQS`` 2
+     - 7842aff
+     - 20,572
+     - 30,539
+     - +69 / +686
+     - +59 / +6
+     - 0
+     - yes
+     - 65
+     - 7.2
+     - own flop
+   * - ``crs_ers_queue``
+     - full size
+     - 7842aff
+     - 7,229
+     - 11,368
+     - +982 / +1,335
+     - +66 / +13
+     - 0
+     - yes
+     - 16
+     - 3.2
+     - own flop
 
 The runs on commit 7842aff are the first with the clear-to-Q arcs timed
 (section Constraints). Their setup figures are from ``make -C syn
@@ -1535,7 +1559,11 @@ pnr-recheck-<unit>`` under the current constraints. The sign-off at the end of
 each run still timed the paths from the unit's ``rst_n`` port through the
 clear arcs, which are now false paths, and its worst setup paths were of that
 kind: +235 ps for ``crs_syndrome`` and −58 ps on 19 endpoints for
-``crs_chase`` at WC. Hold is the same in both timings. The layouts of every
+``crs_chase`` at WC. Hold is the same in both timings. The runs of
+``crs_regs`` and ``crs_ers_queue`` started with the current constraints. The
+worst setup path of ``crs_regs`` runs from the pending counter increment
+(``cnt_inc_q``) through the add of a counter read to ``apb_prdata`` (+69 ps at
+WC), and its worst hold path from a counter to ``apb_prdata`` at BC (+6 ps). The layouts of every
 earlier row were signed off without the clear-to-Q arcs, and their databases
 are not kept, so they have not been timed again. At the same parameters the
 Chase engine maps to 45,917 cells on its current RTL against 34,031 on
