@@ -830,8 +830,8 @@ with the shipped value as its default. ``crs_rx_out`` and ``crs_soft_queue``
 keep the first four corrections of a descriptor (``CORR_LIMIT``), which held 21 when they were laid out and holds 37 since errors-and-erasures decoding, and
 the queue cuts its header masks to the same bits. ``crs_lrs_select`` keeps two
 codeword slots of two symbols each (``SLOTS``, ``ETA_MAX``), and the H banks of
-``crs_regs`` keep the extension limits of two sequences (``HDR_SEQS``), as many
-as the contexts of the ``crs_hdr_dec`` layout search. ``crs_syndrome``,
+``crs_regs`` hold 18 rows of 32 bits and keep the extension limits of two
+sequences (``HDR_ROWS``, ``HDR_BITS``, ``HDR_SEQS``). ``crs_syndrome``,
 ``crs_bm``, ``crs_encoder`` and ``crs_chase`` take a lower code limit
 (``PAR``), and ``crs_chien_forney`` a lower locator degree (``T_LIMIT``), so
 these layouts correct fewer errors than the block. ``crs_bm`` also carries a
@@ -843,9 +843,10 @@ lists, limits, parity symbols or locator terms are shorter than in the block.
 modules inside them at a reduced count, instead of as glue beside
 ``crs_chase_lane`` and ``crs_hdr_ctx``, because the flow places and routes one
 netlist. ``crs_chase`` keeps one solver lane (``LANES`` 1, which needs
-``ETA_MAX`` 1), and ``crs_hdr_dec`` keeps two Fano contexts over H banks of
-18 rows of 32 bits. The grant across the contexts and the winner search across
-the lanes are therefore narrower than in the block. ``crs_hdr_ctx`` is also
+``ETA_MAX`` 1), and ``crs_hdr_dec`` keeps one Fano context over H banks of
+18 rows of 32 bits. The winner search across the lanes is therefore narrower
+than in the block, and the grant and winner choice across the contexts are
+left out. ``crs_hdr_ctx`` is also
 laid out on its own, with all 24 rows at 80 bits a row, so that one context is
 laid out with both read ports and every register stage. Each read port then
 selects from 80 bits instead of 384, two levels of selection fewer than in the
@@ -870,7 +871,7 @@ macros). The full size is covered by ``make synth`` only.
    * - ``crs_syndrome``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``PAR`` 8, ``GF_POLY`` 1033, ``FCR`` 1,
        ``CTX_W`` 67, ``OUT_GAP`` 11 (t = 4)
-     - 19,366
+     - 19,571
    * - ``crs_rx_out``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``CORR_LIMIT`` 4
      - 20,713
@@ -893,30 +894,38 @@ macros). The full size is covered by ``make synth`` only.
      - ``BITS`` 80 (all 24 rows)
      - 21,153
    * - ``crs_hdr_dec``
-     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 2, ``HDR_ROWS`` 18,
+     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 1, ``HDR_ROWS`` 18,
        ``HDR_BITS`` 32
-     - 32,798
+     - 22,949
    * - ``crs_chase``
      - ``GF_M`` 10, ``BEAT_SYMS`` 4, ``N_MAX`` 63, ``ETA_MAX`` 1,
        ``GF_POLY`` 1033, ``FCR`` 1, ``LANES`` 1, ``PAR`` 4, ``FIFO_DEPTH`` 2,
        ``CONTEXTS`` 2 (t = 2)
-     - 34,544
+     - 45,917
    * - ``crs_regs``
      - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10,
-       ``HDR_ROWS`` 24, ``HDR_BITS`` 64, ``HDR_SEQS`` 2
-     - 30,901
+       ``HDR_ROWS`` 18, ``HDR_BITS`` 32, ``HDR_SEQS`` 2
+     - 20,572
    * - ``crs_soft_queue``
      - ``CORR_LIMIT`` 4
      - 30,564
    * - ``crs_delay_buffer``
      - ``GF_M`` 8, ``BEAT_SYMS`` 16, ``LATENCY`` 1012 (six macros)
      - 4,865
+   * - ``crs_erasure``
+     - ``GF_M`` 10, ``GF_POLY`` 1033, ``PAR`` 8, ``STAGES`` 3,
+       ``ITER_PER_STAGE`` 3, ``CTX_W`` 139 (t = 4)
+     - 16,223
+   * - ``crs_ers_queue``, ``crs_key_equation``
+     - as for synthesis (full size)
+     - 7,229 and 19,117
    * - ``crs_chase_lane``
      - as for synthesis (full size)
      - 16,610 (``make synth``)
 
 The cells are those of the flow's synthesis step at these parameters, as
-``make -C syn unit-<unit> LAYOUT=1`` runs it and as every layout run starts.
+``make -C syn unit-<unit> LAYOUT=1`` runs it and as every layout run starts,
+on the RTL of the unit's last layout run (section Layout results).
 With ``LAYOUT=1`` that target maps ``crs_chase`` and ``crs_hdr_dec`` flat with
 their leaves, while synthesis of the block maps the lanes and the contexts
 once each and links them (section Flow settings).
@@ -1552,6 +1561,30 @@ cores), and peak memory is the largest of any step.
      - 16
      - 3.2
      - own flop
+   * - ``crs_key_equation``
+     - full size
+     - 7842aff
+     - 19,117
+     - 26,442
+     - +876 / +1,241
+     - +84 / +16
+     - 0
+     - yes
+     - 39
+     - 6.8
+     - own flop
+   * - ``crs_hdr_dec`` (second attempt, one context)
+     - ``GF_M`` 10, ``BEAT_SYMS`` 48, ``HDR_CONTEXTS`` 1, ``HDR_ROWS`` 18, ``HDR_BITS`` 32
+     - 7842aff
+     - 22,949
+     - 25,266
+     - +297 / +1,069
+     - +65 / +10
+     - 0
+     - yes
+     - 52
+     - 7.8
+     - own flop
 
 The runs on commit 7842aff are the first with the clear-to-Q arcs timed
 (section Constraints). Their setup figures are from ``make -C syn
@@ -1560,7 +1593,10 @@ each run still timed the paths from the unit's ``rst_n`` port through the
 clear arcs, which are now false paths, and its worst setup paths were of that
 kind: +235 ps for ``crs_syndrome`` and −58 ps on 19 endpoints for
 ``crs_chase`` at WC. Hold is the same in both timings. The runs of
-``crs_regs`` and ``crs_ers_queue`` started with the current constraints. The
+``crs_regs``, ``crs_ers_queue``, ``crs_key_equation`` and ``crs_hdr_dec``
+started with the current constraints. The worst setup path of ``crs_hdr_dec``
+lies inside its Fano context, from ``prev_q`` to the threshold ``thr_q``
+(+297 ps at WC). The
 worst setup path of ``crs_regs`` runs from the pending counter increment
 (``cnt_inc_q``) through the add of a counter read to ``apb_prdata`` (+69 ps at
 WC), and its worst hold path from a counter to ``apb_prdata`` at BC (+6 ps). The layouts of every

@@ -14,13 +14,12 @@ passes its top-level tests. Errors-and-erasures decoding, the second item,
 has been added since: symbols that the PCS marks as a burst are decoded as
 erasures by the hard path and kept as erasures in the Chase decode. Its
 figures and misses are given under Measured results and Known issues.
-Sign-off is not complete: layout (`make pnr`) has passed for only some units
-under the current port constraints, and the units that errors-and-erasures
-decoding changed have been synthesized alone but not linked or laid out again
-(see Known issues). The gate-level checks run on a reduced build of the top,
-whose size limits are top-level parameters. Its netlist, made before
-errors-and-erasures decoding was linked in, leaves reset with every control
-output known and passes its top-level case against the model.
+Sign-off is not complete. Layout (`make pnr`) has passed on the current RTL
+for some units only, and several units that earlier releases laid out have not
+been laid out again (see Known issues). The gate-level checks run on a reduced
+build of the top, whose size limits are top-level parameters. Its netlist,
+made before errors-and-erasures decoding was linked in, leaves reset with
+every control output known and passes its top-level case against the model.
 
 ```text
                  +--------------+   rows    +------------------+          +------------+
@@ -190,75 +189,57 @@ from Verilator's random initial state with seed 1, and
 | cover points of the bound checkers | each hit at least once | 63 of 63 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3); of the erasure cover points `cp_root_on_erasure` (8) and `cp_ers_timeout` (9) | `make coverage` |
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | with errors-and-erasures decoding (commit 41297c8): eight cores shared with one layout's detailed routing (2 threads), a fresh clone with `CI=true`, an empty `HOME` and `JOBS=6`: 1,425 s (24 minutes) in all, of it 815 s test (455 passed), the rest `make venv`, `make lint-elab`, coverage, formal and mutants (68 rows); on the earlier suite (302 tests, 56 mutant rows), two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`, every other process held to the other six cores, the same fresh-clone set-up): 3,192 s (53 minutes), of it 2,415 s test (302 passed) | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | on commit 46ad5e6, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=5`, on eight cores shared with two layouts and a synthesis: 33 minutes in all, of it 1,338 s test (455 passed), the rest `make venv`, `make lint-elab`, coverage, formal (7 of 7) and mutants (68 rows); on an earlier suite (302 tests, 56 mutant rows) with two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`): 53 minutes, of it 2,415 s test. The current suite has not been timed on two cores | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, in a run that left out the paths through all four synchronized reset nets and did not time clear-to-Q arcs; the paths through the two reset edge copies meet it with +784 ps or more in the linked reduced block on commit 2fee58b; the units changed or added by errors-and-erasures decoding alone on their current RTL (`make -C syn unit-<unit>`, see Known issues), worst +269 ps (`crs_regs`, 142,952 cells), `crs_chase` and the linked block not run again | `make synth`, `make -C syn unit-<unit>` |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
-(`make -C syn pnr-<unit>`), with every net routed, no DRC violation and no
-negative setup or hold slack at WC and BC as the target. The commit is that of
-the RTL the run used:
+(`make -C syn pnr-<unit>`), with the ports timed against one of the unit's own
+flops and the clear-to-Q arcs of the reset flops timed. The target is every
+net routed, no DRC violation and no negative setup or hold slack at WC and BC.
+The table gives the state of every unit of `make pnr` on its current RTL. The
+implementation document (section Layout results) keeps every run, the earlier
+ones included.
 
-| unit | parameters | RTL commit | cells after synthesis / routing | setup WC / BC | hold WC / BC | DRC | routed | run time | peak memory |
-|---|---|---|---|---|---|---|---|---|---|
-| `crs_rx_front` | `BEAT_SYMS` 16 | 1016df6 | 10,935 / 18,293 | +960 / +1,308 ps | +54 / +14 ps | 0 | yes | 162 min | 4.8 GB |
-| `crs_rx_front` (earlier port constraints) | `BEAT_SYMS` 16 | 5b2a7af | 10,839 / 14,949 | +1,234 / +1,468 ps | +28 / +23 ps | 0 | yes | 104 min | 5.8 GB |
-| `crs_syndrome` (second attempt) | `BEAT_SYMS` 4, `PAR` 8 (t = 4), `OUT_GAP` 11 | a60eada | 19,366 / 20,278 | +668 / +1,207 ps | +69 / +15 ps | 0 | yes | 82 min | 6.3 GB |
-| `crs_rx_out` | `BEAT_SYMS` 4, `CORR_LIMIT` 4 | 26b1362 | 20,713 / 22,646 | +600 / +1,170 ps | +58 / +12 ps | 0 | yes | 147 min | 7.0 GB |
-| `crs_rx_out` (earlier port constraints) | `BEAT_SYMS` 4 | 5b2a7af | 12,276 / 14,631 | +1,041 / +1,451 ps | +23 / +22 ps | 0 | yes | 99 min | 5.0 GB |
-| `crs_syndrome` (earlier port constraints) | `BEAT_SYMS` 4 | 5b2a7af | 23,905 / 24,529 | +1,065 / +1,431 ps | +52 / +33 ps | 0 | yes | 103 min | 7.6 GB |
-| `crs_syndrome` (first attempt, stopped) | `BEAT_SYMS` 4 | 1016df6 | 58,129 / not reached | +546 ps estimated after global routing | +20.1 ps estimated after global routing | not reached | no, stopped before detailed routing, which would not have finished in the time left | 108 min to global routing | 1.6 GB |
-| `crs_bm` (second attempt) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | 5b2a7af | 30,797 / 31,636 | +782 / +1,280 ps | +90 / +11 ps | 0 | yes | 42 min | 8.6 GB |
-| `crs_delay_buffer` (macros placed by the flow, second attempt) | full size, 10 macros | 5b2a7af | 14,111 / not reached | not reached | −150 ps when clock tree synthesis stopped | not reached | no | 13 min | 0.9 GB |
-| `crs_delay_buffer` (macros placed by script, first attempt) | full size, 10 macros | 1ff2cf2 | 14,111 / not reached | not reached (no setup violation through global routing) | +7.7 ps after clock tree synthesis, the 20 ps margin after global routing, both on estimated parasitics | not reached | no, detailed routing restarted after the out-of-memory killer stopped it | 80 min to global routing, 50 min of stopped routing | 11.2 GB (stopped routing) |
-| `crs_delay_buffer` (macros placed by script, second attempt) | full size, 10 macros | a60eada | 14,111 / not reached | not reached (+606 ps estimated after global routing) | +1.0 ps after clock tree synthesis, +20.0 ps after global routing, both estimated | not reached | no, detailed routing stopped by the out-of-memory killer | 56 min to global routing, 39 min of stopped routing | 10.0 GB (stopped routing) |
-| `crs_bm` (third run, 61-bit context) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | a60eada | 30,786 / not reached | not reached | not reached | not reached | no, detailed routing stopped by the out-of-memory killer | 146 min in all | 8.9 GB (stopped routing) |
-| `crs_encoder` (first attempt, stopped) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 612a56b | 27,427 / not reached | not reached (+668 ps estimated after global routing) | +20.1 ps estimated after global routing | not reached | no, stopped in detailed routing | 70 min to global routing | 6.6 GB (stopped routing) |
-| `crs_lrs_select` | `BEAT_SYMS` 16, `ETA_MAX` 2, `SLOTS` 2 | 64323d0 | 31,945 / 31,927 | +589 / +1,125 ps | +65 / +16 ps | 0 | yes | 78 min, detailed routing restarted once from global routing | 11.2 GB |
-| `crs_encoder` (second attempt) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 64323d0 | 27,427 / 28,698 | +719 / +1,234 ps | +12 / −9.4 ps, 104 endpoints at BC, all write-data pins of the delay-line macros | 0 | yes | 46 min | 9.1 GB |
-| `crs_chase` | `BEAT_SYMS` 4, `N_MAX` 63, `ETA_MAX` 1, `LANES` 1, `PAR` 4, `FIFO_DEPTH` 2, `CONTEXTS` 2 | f3898a9 | 34,031 / 35,277 | +870 / +1,358 ps | +50 / +16 ps | 0 | yes | 55 min | 9.6 GB |
-| `crs_chien_forney` | `BEAT_SYMS` 4, `T_LIMIT` 2, `REPLAY_LATENCY` 64, `TAGS` 8, `PICKS` 1 | d436cb5 | 35,887 / 36,975 | +721 / +1,240 ps | +59 / +17 ps | 0 | yes | 69 min | 10.8 GB |
-| `crs_soft_queue` (first attempt, stopped) | `CORR_LIMIT` 4 | 64323d0 | 30,564 / not reached | not reached | not reached | not reached | no, stopped in detailed routing at 11.2 GB to keep two runs within memory | 40 min | 11.2 GB (stopped routing) |
-| `crs_hdr_ctx` | `BITS` 160 | 5ceca4d | 30,955 / not reached | not reached (+310 ps estimated after placement) | not reached | not reached | no | 82 min to the end of placement | 0.9 GB |
-| `crs_bm` (61-bit context, 2 threads) | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4) | b8d6aca | 25,854 / 26,350 | +841 / +1,399 ps | +99 / +14 ps | 0 | yes | 171 min | 7.1 GB |
-| `crs_hdr_ctx` (80 bits a row) | `BITS` 80 | 7075dfc | 21,153 / not reached | not reached (+147 ps estimated after global routing) | +20.2 ps estimated after global routing | not reached (926 violations in the second optimization iteration) | no, detailed routing stopped three times, twice to keep memory for `crs_bm` and once for time | 23 min to global routing, then 34, 34 and 61 min of stopped routing | 8.0 GB (stopped routing) |
-| `crs_encoder` (third attempt, hold margin 50 ps) | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 44522b6 | 27,427 / not reached | not reached (+667 ps estimated after global routing) | +49.3 ps estimated after global routing | not reached | no, detailed routing resumed from global routing and stopped twice after about an hour, when the free memory of the machine fell below 1.2 GB | 32 min to global routing, then 60 min of stopped routing | 1.0 GB to global routing |
-| `crs_delay_buffer` (small build's beat, six macros placed by script) | `GF_M` 8, `BEAT_SYMS` 16 | 44522b6 | 4,865 / routed | +948 / +1,305 ps | −4.8 / −20 ps, 4 endpoints at WC and 55 at BC, all pins of the delay-line macros | 0 | yes | 20 min to global routing, then 78 min of detailed routing and sign-off resumed from it | 10.3 GB |
-| `crs_delay_buffer` (small build's beat, six macros placed by script, hold margin 50 ps) | `GF_M` 8, `BEAT_SYMS` 16 | 946e365 | 4,865 / 18,633 | +838 / +1,253 ps | +38 / +12 ps | 0 | yes | 32 min | 10.3 GB |
-| `crs_hdr_dec` (first attempt) | `GF_M` 10, `BEAT_SYMS` 48, `HDR_CONTEXTS` 2, `HDR_ROWS` 18, `HDR_BITS` 32 | 30fb887 | 33,586 / not reached | not reached (+279 ps estimated after global routing) | +20.8 ps estimated after global routing | not reached (1,595 violations in the second optimization iteration) | no, detailed routing stopped by the out-of-memory killer | 18 min to global routing, then 51 min of routing | 12.4 GB (stopped routing) |
-| `crs_regs` (first attempt, not finished) | `BEAT_SYMS` 48, `N_MAX` 1023, `ETA_MAX` 5, `GF_M` 10, `HDR_ROWS` 24, `HDR_BITS` 64, `HDR_SEQS` 2 | 30fb887 | 31,518 / not reached | not reached (+0.7 ps estimated after global routing, at `apb_prdata[31]`) | no hold violation after global routing (estimated) | not reached (1,038 violations after the second optimization iteration) | no, detailed routing still running when the work was landed | 16 min to global routing, then more than 70 min of routing | 11.9 GB (routing) |
+| unit | layout parameters | RTL commit | cells after synthesis / routing | setup WC / BC | hold WC / BC | DRC | run time, peak memory | result |
+|---|---|---|---|---|---|---|---|---|
+| `crs_syndrome` | `BEAT_SYMS` 4, `PAR` 8 (t = 4), `CTX_W` 67 | 7842aff | 19,571 / 20,538 | +657 / +1,218 ps | +61 / +10 ps | 0 | 49 min, 6.0 GB | passes |
+| `crs_chase` | flat, one lane, `BEAT_SYMS` 4, `N_MAX` 63, `ETA_MAX` 1, `PAR` 4 (t = 2), two contexts | 7842aff | 45,917 / 47,251 | +766 / +1,274 ps | +51 / +11 ps | 0 | 89 min, 12.6 GB | passes |
+| `crs_regs` | banks of 18 rows of 32 bits, two sequences a bank | 7842aff | 20,572 / 30,539 | +69 / +686 ps | +59 / +6 ps | 0 | 65 min, 7.2 GB | passes |
+| `crs_ers_queue` | full size | 7842aff | 7,229 / 11,368 | +982 / +1,335 ps | +66 / +13 ps | 0 | 16 min, 3.2 GB | passes |
+| `crs_key_equation` | full size | 7842aff | 19,117 / 26,442 | +876 / +1,241 ps | +84 / +16 ps | 0 | 39 min, 6.8 GB | passes |
+| `crs_hdr_dec` | flat, one Fano context, banks of 18 rows of 32 bits | 7842aff | 22,949 / 25,266 | +297 / +1,069 ps | +65 / +10 ps | 0 | 52 min, 7.8 GB | passes |
+| `crs_erasure` | `PAR` 8 (t = 4), three stages of three steps | none | 16,223 / none | none | none | none | none | not laid out |
+| `crs_rx_front` | `BEAT_SYMS` 16 | 1016df6 | 10,935 / 18,293 | +960 / +1,308 ps | +54 / +14 ps | 0 | 162 min, 4.8 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_rx_out` | `BEAT_SYMS` 4, `CORR_LIMIT` 4 | 26b1362 | 20,713 / 22,646 | +600 / +1,170 ps | +58 / +12 ps | 0 | 147 min, 7.0 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_lrs_select` | `BEAT_SYMS` 16, `ETA_MAX` 2, `SLOTS` 2 | 64323d0 | 31,945 / 31,927 | +589 / +1,125 ps | +65 / +16 ps | 0 | 78 min, 11.2 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_chien_forney` | `BEAT_SYMS` 4, `T_LIMIT` 2, `REPLAY_LATENCY` 64, `TAGS` 8, `PICKS` 1 | d436cb5 | 35,887 / 36,975 | +721 / +1,240 ps | +59 / +17 ps | 0 | 69 min, 10.8 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_bm` | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4), `CTX_W` 61 | b8d6aca | 25,854 / 26,350 | +841 / +1,399 ps | +99 / +14 ps | 0 | 171 min, 7.1 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_delay_buffer` | `GF_M` 8, `BEAT_SYMS` 16, six macros placed by script, hold margin 50 ps | 946e365 | 4,865 / 18,633 | +838 / +1,253 ps | +38 / +12 ps | 0 | 32 min, 10.3 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_encoder` | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 64323d0 | 27,427 / 28,698 | +719 / +1,234 ps | +12 / −9.4 ps | 0 | 46 min, 9.1 GB | missed after two attempts; a third with a 50 ps hold margin was not routed |
+| `crs_soft_queue` | `CORR_LIMIT` 4 | none | none | none | none | none | none | not laid out on the current RTL |
+| `crs_hdr_ctx` | `BITS` 80 | 7075dfc | 21,153 / none | +147 ps estimated after global routing | +20.2 ps estimated after global routing | 926 violations when stopped | none | not routed, detailed routing stopped three times |
 
-The rows marked with the earlier port constraints timed the ports against
-the clock port. Layout now times them against one of the unit's own
-flops, because in the block the flops on the other side of a port share the
-unit's clock tree. Timed again that way
-(`make -C syn pnr-recheck-crs_syndrome`), the `crs_syndrome` layout has setup
-+903 / +1,315 ps and hold +13 / −48 ps, with 378 registered outputs short of
-hold at BC, so it does not pass under the current constraints. The routed
-databases of `crs_rx_front` and `crs_rx_out` are not available, so they have
-not been timed again. Commit 5b2a7af is the last change of those units'
-RTL before their runs, and symbol interleaving has changed all three since.
-Commit 1016df6 holds the interleaving RTL of `crs_rx_front`, and a60eada that
-of `crs_syndrome`, `crs_bm` and `crs_delay_buffer`, which later commits leave
-as they are.
-The `crs_bm` layout ran with a 57-bit context, which the solver carries
-through unchanged and which interleaving widened to 61 bits, and its RTL
-file is the same today.
+Only the rows on commit 7842aff time the clear-to-Q arcs. The layouts of the
+earlier rows were signed off without them, and their databases are not kept.
+The setup figures of `crs_syndrome` and `crs_chase` are those of
+`make -C syn pnr-recheck-<unit>` under the current constraints, because the
+sign-off at the end of those runs still timed the paths from the unit's
+`rst_n` port through the clear arcs, which are false paths now (section
+Constraints of the implementation document).
 
-`make pnr` lays out every unit of the block. `crs_chase` and `crs_hdr_dec`
-are laid out flat rather than as glue beside `crs_chase_lane` and
-`crs_hdr_ctx`: the Chase engine with one lane at t = 2, 4 symbols a beat and
-codewords of up to 63 symbols (34,031 cells in its layout run), and the
-header decoder with two Fano contexts over H banks of 18 rows of 32 bits
-(32,798 cells).
-`crs_hdr_ctx` is laid out on its own as well, with its 24 rows at 80 bits
-(21,153 cells). `crs_delay_buffer` is laid out at the beat of the small build
-(`GF_M` 8, `BEAT_SYMS` 16), with six macros of the same kind in the same banks,
-pairs and scripted placement instead of ten, because detailed routing of the
-full size ran out of memory twice. Its full size is covered by `make synth`
-only. The layout parameters of every unit, which default to the shipped
-values, are listed in the implementation document (section Layout) and in
-`syn/config.mk`. Detailed routing runs on 2 threads (`PNR_ROUTE_CORES`) and
-the other layout steps on 3 (`PNR_CORES`).
+`make pnr` lays out every unit of the block. Units that map to more than
+about 30,000 cells at their shipped parameters are laid out at the reduced
+sizes of the table, so their slack is an upper bound for the block.
+`crs_chase` and `crs_hdr_dec` are laid out flat rather than as glue beside
+`crs_chase_lane` and `crs_hdr_ctx`, and `crs_hdr_ctx` is laid out on its own
+as well. `crs_delay_buffer` is laid out at the beat of the small build with
+six macros of the same kind in the same banks, pairs and scripted placement
+instead of ten, because detailed routing of the full size ran out of memory
+twice. Its full size is covered by `make synth` only. The layout parameters
+of every unit, which default to the shipped values, are listed in the
+implementation document (section Layout) and in `syn/config.mk`. Detailed
+routing runs on 2 threads (`PNR_ROUTE_CORES`) and the other layout steps on 3
+(`PNR_CORES`).
 
 Synthesis and layout figures per unit are in the implementation document,
 sections Results and Layout results. The mutant table is
@@ -272,71 +253,29 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 ## Known issues
 
-- Layout (`make pnr`) has passed under the current port constraints for
-  `crs_rx_front`, `crs_rx_out`, `crs_syndrome`, `crs_lrs_select`,
-  `crs_chien_forney`, `crs_chase` (flat, one lane) and `crs_bm`, each on
-  its interleaving RTL at the reduced sizes given in the table above.
-  Errors-and-erasures decoding has changed the RTL of all of them but
-  `crs_syndrome` since, so they must be laid out again. `make pnr`, which
-  fails until every unit of `PNR_UNITS` passes, fails and the layout sign-off
-  is incomplete. Detailed routing of a unit of about
-  30,000 cells held 9 to 11 GB on 3 threads and 7 to 8 GB on 2 (`crs_bm`,
-  and `crs_hdr_ctx` with 21,153 cells). The memory grew with the share of the
-  die routed rather than with the threads, so two routings beside the other
-  jobs still left less than 1.5 GB of the 24 GB, and only one ran at a time.
-  - `crs_hdr_ctx` at 80 bits a row has not been routed. Global routing ended
-    with +147 ps setup and +20.2 ps hold (estimated). Detailed routing was
-    stopped twice for memory in its first iteration and a third time for time
-    in its second optimization iteration, with 926 violations left.
-  - `crs_encoder` was laid out a third time with a 50 ps hold margin and
-    reached global routing with +667 ps setup and +49.3 ps hold (estimated).
-    Its detailed routing, resumed from global routing beside that of
-    `crs_delay_buffer`, was stopped twice when the machine's free memory fell
-    below 1.2 GB, so whether the margin covers the 29 ps that its macro write
-    pins lost in routing is not known.
-  - `crs_delay_buffer` at the small build's beat (six macros placed by
-    script) passes with the encoder's 50 ps hold margin: no DRC violation,
-    setup +838 / +1,253 ps and hold +38 / +12 ps at WC / BC, in 32 minutes
-    and 10.3 GB (commit 946e365). Its first run at a 20 ps margin missed hold
-    by −4.8 ps at WC and −20 ps at BC on macro pins. The run predates the
-    marker-error bit that the row sideband has carried since, one more flop
-    in a 32-bit sideband slot of unchanged RAM width, and it has not been run
-    again on that RTL, so the table does not count it as passing.
-  - `crs_hdr_dec` (two contexts, banks of 18 rows of 32 bits, 33,586 cells)
-    reached global routing with +279 ps setup and +20.8 ps hold (estimated)
-    on commit 30fb887, and its detailed routing was stopped by the
-    out-of-memory killer at 12.4 GB in its second optimization iteration with
-    1,595 violations left, while the test suite and a synthesis ran beside
-    it. That is its first attempt.
-  - `crs_regs` (two sequences a bank, 31,518 cells) on commit 30fb887, its
-    current RTL, reached global routing with only +0.7 ps of estimated setup
-    slack (an output path to `apb_prdata`), and its detailed routing had
-    1,038 violations left after its second optimization iteration, at
-    11.9 GB, when the work was landed. It has no result.
-  - Earlier misses after two attempts: `crs_encoder` (second attempt routed with no
+- `make pnr` fails and the layout sign-off is incomplete. On the current RTL
+  and constraints `crs_syndrome`, `crs_chase`, `crs_regs`, `crs_ers_queue`,
+  `crs_key_equation` and `crs_hdr_dec` pass (table above). The other units are not
+  signed off:
+  - `crs_rx_front`, `crs_rx_out`, `crs_lrs_select`, `crs_chien_forney`,
+    `crs_bm` and `crs_delay_buffer` passed on earlier RTL, before
+    errors-and-erasures decoding changed them or the shared package, and
+    without the clear-to-Q arcs timed. They were not laid out again for lack
+    of time.
+  - `crs_encoder` missed after two attempts. Its second attempt routed with no
     DRC violation and setup +719 / +1,234 ps, but hold −9.4 ps at BC on 104
-    endpoints, every one a write-data pin of its delay-line macros, whose
-    50 ps hold time the flow's repair left short), `crs_delay_buffer` with
-    its macros placed by script (both attempts stopped in detailed routing
-    by the out-of-memory killer; the second passed clock tree synthesis with
-    +1.0 ps hold and global routing with +606 ps setup and +20.0 ps hold on
-    estimated parasitics, and a restart of its routing reached 13.9 GB in its
-    first iteration), and `crs_hdr_ctx` at 160 bits a row (30,955 cells; the
-    first start stopped in pin placement at 40 % utilization, the second, at
-    25 %, was placed with +310 ps estimated setup slack and then stopped).
-  - `crs_bm` passes at t = 4 on commit b8d6aca, its current RTL, with the
-    61-bit context.
-  - `crs_soft_queue` (30,564 cells) was started once at four corrections a
-    descriptor and stopped in detailed routing at 11.2 GB so that one routing
-    ran at a time, and its RTL has changed since (a header's bit count is
-    kept in a stored word with fewer corrections). It has not been laid out
-    on the current RTL, whose descriptor RAM has changed again (37
-    corrections).
-  - The layout size parameters added in this release bring `crs_chien_forney`
-    to 35,887 cells, `crs_chase` to 34,031 and `crs_hdr_dec` to 32,798, above
-    the 30,000 cells aimed at. The first two pass. `crs_hdr_dec` (banks of
-    18 rows of 32 bits, which hold no header code over GF(2^4)) has not been
-    laid out, for lack of time and memory.
+    endpoints, every one a write-data pin of its delay-line macros. A third
+    attempt with a 50 ps hold margin reached global routing with +49.3 ps of
+    estimated hold, and its detailed routing was stopped twice for memory.
+  - `crs_hdr_ctx` at 80 bits a row has not been routed. Global routing ended
+    with +147 ps setup and +20.2 ps hold (estimated), and detailed routing
+    was stopped three times, with 926 violations left. At 160 bits a row it
+    did not reach routing in two attempts.
+  - `crs_erasure` has not been laid out, and `crs_soft_queue` has not been
+    laid out on its current RTL (37 corrections a descriptor).
+  - Detailed routing of 20,000 to 47,000 cells held 6 to 13 GB, so at most two
+    routings ran side by side on the 24 GB machine, and none beside the
+    block's timing run.
 - The gate-level checks run on a reduced build, not on the shipped ones,
   because the small build's netlist (2,112,931 cells) held more than 13 GB in
   Verilator and 15 GB in Icarus without reaching the first simulated cycle,
@@ -459,10 +398,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   count, but a legal bank never has a request refused by it.
 - Each Fano context reads H through two ports so that the wide read stays out
   of the move loop, which makes a context about 44% larger than with one port.
-- `bash .ci/run` has not been timed on eight quiet cores. It took 34
-  minutes on eight cores shared with a layout's detailed routing (`JOBS=6`)
-  and 53 minutes on two cores kept free of other jobs, so the 30 minutes
-  aimed at on eight is not shown. Of the 3,402 CPU seconds that `make test`
+- `bash .ci/run` has not been timed on eight quiet cores. It took 33
+  minutes on eight cores shared with two layouts and a synthesis (`JOBS=5`),
+  and an earlier, smaller suite took 53 minutes on two cores kept free of
+  other jobs, so neither the 30 minutes aimed at on eight nor the time of the
+  current suite on two is shown. Of the 3,402 CPU seconds that `make test`
   spent on two cores before the size-limit tests were added, the two
   top-level builds took 990, and every cocotb process spends 5 to 9 s of CPU
   importing galois and compiling its field code, which is most of the cost of
