@@ -1561,6 +1561,18 @@ cores), and peak memory is the largest of any step.
      - 16
      - 3.2
      - own flop
+   * - ``crs_erasure``
+     - ``PAR`` 8, ``STAGES`` 3, ``ITER_PER_STAGE`` 3, ``CTX_W`` 139
+     - 7842aff
+     - 16,223
+     - 18,946
+     - +810 / +1,273
+     - +87 / +10
+     - 0
+     - yes
+     - 23
+     - 5.4
+     - own flop
    * - ``crs_key_equation``
      - full size
      - 7842aff
@@ -1593,8 +1605,8 @@ each run still timed the paths from the unit's ``rst_n`` port through the
 clear arcs, which are now false paths, and its worst setup paths were of that
 kind: +235 ps for ``crs_syndrome`` and −58 ps on 19 endpoints for
 ``crs_chase`` at WC. Hold is the same in both timings. The runs of
-``crs_regs``, ``crs_ers_queue``, ``crs_key_equation`` and ``crs_hdr_dec``
-started with the current constraints. The worst setup path of ``crs_hdr_dec``
+``crs_regs``, ``crs_ers_queue``, ``crs_erasure``, ``crs_key_equation`` and
+``crs_hdr_dec`` started with the current constraints. The worst setup path of ``crs_hdr_dec``
 lies inside its Fano context, from ``prev_q`` to the threshold ``thr_q``
 (+297 ps at WC). The
 worst setup path of ``crs_regs`` runs from the pending counter increment

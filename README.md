@@ -208,7 +208,7 @@ ones included.
 | `crs_ers_queue` | full size | 7842aff | 7,229 / 11,368 | +982 / +1,335 ps | +66 / +13 ps | 0 | 16 min, 3.2 GB | passes |
 | `crs_key_equation` | full size | 7842aff | 19,117 / 26,442 | +876 / +1,241 ps | +84 / +16 ps | 0 | 39 min, 6.8 GB | passes |
 | `crs_hdr_dec` | flat, one Fano context, banks of 18 rows of 32 bits | 7842aff | 22,949 / 25,266 | +297 / +1,069 ps | +65 / +10 ps | 0 | 52 min, 7.8 GB | passes |
-| `crs_erasure` | `PAR` 8 (t = 4), three stages of three steps | none | 16,223 / none | none | none | none | none | not laid out |
+| `crs_erasure` | `PAR` 8 (t = 4), three stages of three steps | 7842aff | 16,223 / 18,946 | +810 / +1,273 ps | +87 / +10 ps | 0 | 23 min, 5.4 GB | passes |
 | `crs_rx_front` | `BEAT_SYMS` 16 | 1016df6 | 10,935 / 18,293 | +960 / +1,308 ps | +54 / +14 ps | 0 | 162 min, 4.8 GB | passed on earlier RTL, not laid out on the current RTL |
 | `crs_rx_out` | `BEAT_SYMS` 4, `CORR_LIMIT` 4 | 26b1362 | 20,713 / 22,646 | +600 / +1,170 ps | +58 / +12 ps | 0 | 147 min, 7.0 GB | passed on earlier RTL, not laid out on the current RTL |
 | `crs_lrs_select` | `BEAT_SYMS` 16, `ETA_MAX` 2, `SLOTS` 2 | 64323d0 | 31,945 / 31,927 | +589 / +1,125 ps | +65 / +16 ps | 0 | 78 min, 11.2 GB | passed on earlier RTL, not laid out on the current RTL |
@@ -255,7 +255,7 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 
 - `make pnr` fails and the layout sign-off is incomplete. On the current RTL
   and constraints `crs_syndrome`, `crs_chase`, `crs_regs`, `crs_ers_queue`,
-  `crs_key_equation` and `crs_hdr_dec` pass (table above). The other units are not
+  `crs_erasure`, `crs_key_equation` and `crs_hdr_dec` pass (table above). The other units are not
   signed off:
   - `crs_rx_front`, `crs_rx_out`, `crs_lrs_select`, `crs_chien_forney`,
     `crs_bm` and `crs_delay_buffer` passed on earlier RTL, before
@@ -271,8 +271,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     with +147 ps setup and +20.2 ps hold (estimated), and detailed routing
     was stopped three times, with 926 violations left. At 160 bits a row it
     did not reach routing in two attempts.
-  - `crs_erasure` has not been laid out, and `crs_soft_queue` has not been
-    laid out on its current RTL (37 corrections a descriptor).
+  - `crs_soft_queue` has not been laid out on its current RTL (37
+    corrections a descriptor).
   - Detailed routing of 20,000 to 47,000 cells held 6 to 13 GB, so at most two
     routings ran side by side on the 24 GB machine, and none beside the
     block's timing run.
