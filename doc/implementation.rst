@@ -245,8 +245,10 @@ yet, so ``syn/sta.tcl`` turns off recovery and removal checks.
 Results
 -------
 
-Every figure below is from one ``make synth`` run on commit b8d6aca, three
-tops at a time (``-j3``): the twelve units, the two repeated modules and the
+The figures of the current RTL are those of section Current RTL below. The
+rest of this section records the run on commit b8d6aca, before
+errors-and-erasures decoding. Every figure of that run is from one ``make
+synth``, three tops at a time (``-j3``): the twelve units, the two repeated modules and the
 linked block (the ``units`` target gives the same figures for single units).
 Cells and area are the Yosys statistics of the
 mapped netlist, macros included. Slack is the worst setup slack at the WC
@@ -492,94 +494,152 @@ the slack, and the worst path through either net is not the block's worst
      - ``hbank_valid_q`` of ``crs_hbank`` to ``apb_prdata[0]``
      - +784
 
-Units changed by errors-and-erasures decoding
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Current RTL
+~~~~~~~~~~~
 
-The units that errors-and-erasures decoding changed or added were
-synthesized alone at their shipped parameters (``make -C syn unit-<unit>``)
-after ``make synth`` had last run. Each meets 480 MHz at WC. ``crs_chase``
-was not run again, and the block has not been linked with these netlists.
+``make synth`` ran again on commit 7842aff, whose RTL is that of the current
+release, two tops at a time (``-j2``) beside layouts and tests. Every unit,
+both repeated modules and the linked block meet 480 MHz at WC with no failing
+endpoint. ``crs_lrs_select`` was stopped by the out-of-memory killer in that
+run and was synthesized again alone (``make -C syn unit-crs_lrs_select``).
+The link of ``crs_hdr_dec`` and the block's timing were run again after a
+fix to ``syn/link_timing.tcl`` (``make -C syn unit-crs_hdr_dec`` and ``make
+-C syn link``), and the block's timing run needed 15.3 GB, so it ran alone.
+The units alone were timed without the clear-to-Q arcs, because
+``syn/platform.tcl`` did not yet set its variable by its global name. The
+linked ``crs_chase``, ``crs_hdr_dec`` and block were timed with them and with
+the exceptions of section Constraints.
 
-.. list-table:: Units alone on the RTL of errors-and-erasures decoding
+.. list-table:: ``make synth`` on commit 7842aff
    :header-rows: 1
 
-   * - Unit
-     - Commit
+   * - Top
      - Cells
      - Area (µm²)
      - Macros
      - Worst slack (ps)
      - Register to register (ps)
-   * - ``crs_regs``
-     - f8ce6ae
-     - 142,952
-     - 18,924
+   * - ``crs_chase_lane``
+     - 17,083
+     - 2,662
      - 0
-     - 269
-     - 462
+     - +965
+     - +1,238
+   * - ``crs_hdr_ctx``
+     - 63,910
+     - 6,603
+     - 0
+     - +431
+     - +544
+   * - ``crs_regs``
+     - 141,889
+     - 18,869
+     - 0
+     - +175
+     - +342
    * - ``crs_rx_front``
-     - f8ce6ae
      - 55,501
      - 8,382
      - 0
-     - 1,336
-     - 1,369
+     - +1,336
+     - +1,369
+   * - ``crs_syndrome``
+     - 131,925
+     - 19,202
+     - 0
+     - +993
+     - +1,307
    * - ``crs_ers_queue``
-     - dbed520
      - 7,229
      - 1,034
      - 0
-     - 1,303
-     - 1,453
+     - +1,303
+     - +1,453
    * - ``crs_erasure``
-     - dbed520
      - 51,734
      - 6,862
      - 0
-     - 1,036
-     - 1,371
+     - +1,036
+     - +1,371
    * - ``crs_bm``
-     - dbed520
      - 114,795
      - 14,679
      - 0
-     - 1,032
-     - 1,308
+     - +1,032
+     - +1,308
    * - ``crs_key_equation``
-     - dbed520
      - 19,117
      - 2,594
      - 0
-     - 1,354
-     - 1,354
+     - +1,354
+     - +1,354
    * - ``crs_chien_forney``
-     - 25f9752
      - 506,298
      - 68,464
      - 0
-     - 884
-     - 884
+     - +884
+     - +884
+   * - ``crs_delay_buffer``
+     - 14,220
+     - 29,502
+     - 10
+     - +1,146
+     - +1,631
    * - ``crs_soft_queue``
-     - 25f9752
      - 53,982
      - 18,651
      - 4
-     - 875
-     - 1,112
-   * - ``crs_rx_out``
-     - 25f9752
-     - 212,196
-     - 27,236
-     - 0
-     - 909
-     - 1,148
+     - +875
+     - +1,112
    * - ``crs_lrs_select``
-     - 25f9752
      - 545,179
      - 70,436
      - 0
-     - 830
-     - 951
+     - +830
+     - +951
+   * - ``crs_chase``
+     - 1,161,128
+     - 151,581
+     - 0
+     - +813
+     - +813
+   * - ``crs_hdr_dec``
+     - 1,267,183
+     - 133,363
+     - 0
+     - +338
+     - +338
+   * - ``crs_rx_out``
+     - 212,196
+     - 27,236
+     - 0
+     - +909
+     - +1,148
+   * - ``crs_encoder``
+     - 254,664
+     - 47,613
+     - 5
+     - +924
+     - +924
+   * - ``crs_rsfec_top`` (linked block)
+     - 4,537,078
+     - 618,474
+     - 19
+     - +175
+     - +322
+
+The block's worst path runs from the pending counter increment of
+``crs_regs`` (``cnt_inc_q``) through the add of a counter read to
+``apb_prdata`` (+175 ps), as in ``crs_regs`` alone, and its worst path
+between flops from the best path of a Fano context (``best_q``) into the
+result stage of ``crs_hdr_dec`` (+322 ps). Through the edge copies, the
+worst path of ``dp_rst_edge_n`` runs from the clear of ``m_axis_rx_tvalid``
+in ``crs_rx_out`` into the counter increment of ``crs_regs`` (+825 ps,
+126 loads, 200 ps at the unbuffered driver) and that of ``apb_rst_edge_n``
+into ``shadow_ok_q`` of ``crs_regs`` (+746 ps), from ``report_checks
+-through`` each net on the linked block. Against commit b8d6aca the block
+has 23 % more cells, about half of them in ``crs_lrs_select`` (545,179
+instead of 276,163) and ``crs_chien_forney`` (506,298 instead of 355,114).
 
 The front end doubles with the marks, the runs of every codeword and the
 zeroing of marked header bits. ``crs_chien_forney`` grows by 43 % with the

@@ -190,7 +190,7 @@ from Verilator's random initial state with seed 1, and
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | on commit 46ad5e6, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=5`, on eight cores shared with two layouts and a synthesis: 33 minutes in all, of it 1,338 s test (455 passed), the rest `make venv`, `make lint-elab`, coverage, formal (7 of 7) and mutants (68 rows); on an earlier suite (302 tests, 56 mutant rows) with two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`): 53 minutes, of it 2,415 s test. The current suite has not been timed on two cores | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
-| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit meets it on commit b8d6aca, worst +207 ps (`crs_regs`), `crs_hdr_dec` with its 16 contexts linked +367 ps; linked block (3,684,506 cells, 17 macros) +207 ps, +367 ps register to register, in a run that left out the paths through all four synchronized reset nets and did not time clear-to-Q arcs; the paths through the two reset edge copies meet it with +784 ps or more in the linked reduced block on commit 2fee58b; the units changed or added by errors-and-erasures decoding alone on their current RTL (`make -C syn unit-<unit>`, see Known issues), worst +269 ps (`crs_regs`, 142,952 cells), `crs_chase` and the linked block not run again | `make synth`, `make -C syn unit-<unit>` |
+| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit and the linked block meet it on commit 7842aff, the current RTL: block 4,537,078 cells and 19 macros, +175 ps (`crs_regs`, a counter read to `apb_prdata`), +322 ps register to register (`crs_hdr_dec`); paths through the reset edge copies +746 ps or more; the units alone timed without the clear-to-Q arcs, the linked `crs_chase`, `crs_hdr_dec` and block with them | `make synth` (with `crs_lrs_select`, `crs_hdr_dec` and the block's link run again alone, implementation document, section Current RTL) |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
 (`make -C syn pnr-<unit>`), with the ports timed against one of the unit's own
@@ -305,8 +305,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   The reduced case does
   not exercise more than one lane, one context, interleaving or a Chase list
   longer than one symbol, which only the RTL tests cover.
-- Errors-and-erasures decoding misses one budget of its plan and has not been
-  signed off:
+- Errors-and-erasures decoding misses one budget of its plan, and the layout
+  sign-off of the units it changed is incomplete (see the first item):
   - The hard result of a codeword comes up to 300 cycles after its block's
     end row on the large build (283 on the small one), against about 280 in
     the plan (`make test`, `test_chien_forney_large.py`). The values at error
@@ -317,22 +317,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     erasures in one 4-way block coming at 836 cycles against the lock at 935.
   - `crs_lrs_select` keeps a list over every symbol and one over the unmarked
     symbols, which doubles the unit to 545,179 cells (276,163 before), at
-    +830 ps (`make -C syn unit-crs_lrs_select`). How much the feature adds to
-    the block as a whole is not known, because the linked block was not
-    synthesized again.
-  - The units that the feature changed or added were synthesized alone on the
-    large build (`make -C syn unit-<unit>`) and meet 480 MHz at WC:
-    `crs_regs` +269 ps (142,952 cells) and `crs_rx_front` +1,336 ps (55,501)
-    on commit f8ce6ae, `crs_soft_queue` +875 ps (53,982 cells, 4 macros),
-    `crs_rx_out` +909 ps (212,196) and `crs_chien_forney` +884 ps (506,298)
-    on commit 25f9752, `crs_ers_queue` +1,303 ps (7,229), `crs_erasure`
-    +1,036 ps (51,734), `crs_key_equation` +1,354 ps (19,117) and `crs_bm`
-    +1,032 ps (114,795) on commit dbed520. `crs_chase` (its lanes, the
-    T-domain flips and the winner pass changed) was not synthesized again for
-    lack of time, and the linked block was not timed (`make synth` not run).
-  - None of the changed units has been laid out again, and `crs_erasure`
-    (at t = 4, 16,223 cells), `crs_ers_queue` and `crs_key_equation` have not
-    been laid out, so `make pnr` fails on them too.
+    +830 ps (`make synth`). The linked block has 23 % more cells than before
+    the feature (4,537,078 against 3,684,506).
   - The gate-level checks ran on the reduced build's netlist from before the
     feature was linked in. The reduced build now replays 80 rows instead of
     64 and holds the erasure units, and its netlist has not been made or
@@ -345,12 +331,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
     a wrong codeword, as the interface specification says, so the top-level
     Chase target with erasures gives its failing codewords three or four
     unmarked errors.
-- `make synth` was last run in full on commit b8d6aca, whose RTL predates the
-  `LIMITS` register, the bank-word rules and the hold of an aborted header.
-  It also predates errors-and-erasures decoding. Its figures are those of
-  the implementation document's Results table. The units that have changed
-  since were synthesized alone (see the item above), and the linked block has
-  not been timed again with them.
+- The units alone in `make synth` on commit 7842aff were timed without the
+  clear-to-Q arcs. Those arcs start only at the edge copies inside the block,
+  where the linked block times them, or at a unit's `rst_n` port, where they
+  are false paths, so a unit's own figure can only be optimistic on a path
+  from its `rst_edge_n` port.
 - The block's timing after synthesis leaves out the paths through
   `dp_rst_n` and `apb_rst_n`. Each is one net from `crs_reset_sync` into
   thousands of pins, because every unit was mapped with its reset as an ideal
@@ -358,8 +343,8 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
   block. Unbuffered, the datapath reset put one flop at −33,482 ps in the
   first timing run of the linked block (`make synth`). The edge copies
   `dp_rst_edge_n` and `apb_rst_edge_n` drive 135 and 129 flops and are timed
-  through their clear-to-Q arcs (implementation document, section Reset edge
-  copies). The large block has not been linked with them timed.
+  through their clear-to-Q arcs, with +746 ps or more in the linked block
+  (implementation document, section Current RTL).
 - The header search proof cuts the contexts' branch decisions, so it covers
   the extension count for any decisions only. The soft-queue, encoder and
   receive front-end proofs read internal registers of their units, so a change
