@@ -1633,6 +1633,42 @@ cores), and peak memory is the largest of any step.
      - 23
      - 5.4
      - own flop
+   * - ``crs_rx_front``
+     - ``BEAT_SYMS`` 16
+     - 7842aff
+     - 28,500
+     - 37,329
+     - +891 / +1,082
+     - +58 / +11
+     - 0
+     - yes
+     - 61
+     - 9.9
+     - own flop
+   * - ``crs_bm``
+     - ``PAR`` 8, ``ITER_PER_STAGE`` 4, ``CTX_W`` 61
+     - 7842aff
+     - 26,542
+     - 26,916
+     - +810 / +1,251
+     - +88 / +14
+     - 0
+     - yes
+     - 33
+     - 7.3
+     - own flop
+   * - ``crs_delay_buffer``
+     - ``GF_M`` 8, ``BEAT_SYMS`` 16, six macros placed by script, hold margin 50 ps
+     - 7842aff
+     - 4,901
+     - 18,357
+     - +698 / +1,196
+     - +55 / +19
+     - 0
+     - yes
+     - 29
+     - 9.5
+     - own flop
    * - ``crs_key_equation``
      - full size
      - 7842aff

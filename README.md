@@ -209,12 +209,12 @@ ones included.
 | `crs_key_equation` | full size | 7842aff | 19,117 / 26,442 | +876 / +1,241 ps | +84 / +16 ps | 0 | 39 min, 6.8 GB | passes |
 | `crs_hdr_dec` | flat, one Fano context, banks of 18 rows of 32 bits | 7842aff | 22,949 / 25,266 | +297 / +1,069 ps | +65 / +10 ps | 0 | 52 min, 7.8 GB | passes |
 | `crs_erasure` | `PAR` 8 (t = 4), three stages of three steps | 7842aff | 16,223 / 18,946 | +810 / +1,273 ps | +87 / +10 ps | 0 | 23 min, 5.4 GB | passes |
-| `crs_rx_front` | `BEAT_SYMS` 16 | 1016df6 | 10,935 / 18,293 | +960 / +1,308 ps | +54 / +14 ps | 0 | 162 min, 4.8 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_rx_front` | `BEAT_SYMS` 16 | 7842aff | 28,500 / 37,329 | +891 / +1,082 ps | +58 / +11 ps | 0 | 61 min, 9.9 GB | passes |
 | `crs_rx_out` | `BEAT_SYMS` 4, `CORR_LIMIT` 4 | 26b1362 | 20,713 / 22,646 | +600 / +1,170 ps | +58 / +12 ps | 0 | 147 min, 7.0 GB | passed on earlier RTL, not laid out on the current RTL |
 | `crs_lrs_select` | `BEAT_SYMS` 16, `ETA_MAX` 2, `SLOTS` 2 | 64323d0 | 31,945 / 31,927 | +589 / +1,125 ps | +65 / +16 ps | 0 | 78 min, 11.2 GB | passed on earlier RTL, not laid out on the current RTL |
 | `crs_chien_forney` | `BEAT_SYMS` 4, `T_LIMIT` 2, `REPLAY_LATENCY` 64, `TAGS` 8, `PICKS` 1 | d436cb5 | 35,887 / 36,975 | +721 / +1,240 ps | +59 / +17 ps | 0 | 69 min, 10.8 GB | passed on earlier RTL, not laid out on the current RTL |
-| `crs_bm` | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4), `CTX_W` 61 | b8d6aca | 25,854 / 26,350 | +841 / +1,399 ps | +99 / +14 ps | 0 | 171 min, 7.1 GB | passed on earlier RTL, not laid out on the current RTL |
-| `crs_delay_buffer` | `GF_M` 8, `BEAT_SYMS` 16, six macros placed by script, hold margin 50 ps | 946e365 | 4,865 / 18,633 | +838 / +1,253 ps | +38 / +12 ps | 0 | 32 min, 10.3 GB | passed on earlier RTL, not laid out on the current RTL |
+| `crs_bm` | `PAR` 8, `ITER_PER_STAGE` 4 (t = 4), `CTX_W` 61 | 7842aff | 26,542 / 26,916 | +810 / +1,251 ps | +88 / +14 ps | 0 | 33 min, 7.3 GB | passes |
+| `crs_delay_buffer` | `GF_M` 8, `BEAT_SYMS` 16, six macros placed by script, hold margin 50 ps | 7842aff | 4,901 / 18,357 | +698 / +1,196 ps | +55 / +19 ps | 0 | 29 min, 9.5 GB | passes |
 | `crs_encoder` | `BEAT_SYMS` 8, `PAR` 4 (t = 2) | 64323d0 | 27,427 / 28,698 | +719 / +1,234 ps | +12 / −9.4 ps | 0 | 46 min, 9.1 GB | missed after two attempts; a third with a 50 ps hold margin was not routed |
 | `crs_soft_queue` | `CORR_LIMIT` 4 | none | none | none | none | none | none | not laid out on the current RTL |
 | `crs_hdr_ctx` | `BITS` 80 | 7075dfc | 21,153 / none | +147 ps estimated after global routing | +20.2 ps estimated after global routing | 926 violations when stopped | none | not routed, detailed routing stopped three times |
@@ -254,11 +254,11 @@ minutes and need eqy and SBY, so they are rerun by `make mutant-proofs`.
 ## Known issues
 
 - `make pnr` fails and the layout sign-off is incomplete. On the current RTL
-  and constraints `crs_syndrome`, `crs_chase`, `crs_regs`, `crs_ers_queue`,
-  `crs_erasure`, `crs_key_equation` and `crs_hdr_dec` pass (table above). The other units are not
+  and constraints `crs_rx_front`, `crs_syndrome`, `crs_bm`, `crs_chase`,
+  `crs_regs`, `crs_delay_buffer`, `crs_ers_queue`, `crs_erasure`,
+  `crs_key_equation` and `crs_hdr_dec` pass (table above). The other units are not
   signed off:
-  - `crs_rx_front`, `crs_rx_out`, `crs_lrs_select`, `crs_chien_forney`,
-    `crs_bm` and `crs_delay_buffer` passed on earlier RTL, before
+  - `crs_rx_out`, `crs_lrs_select` and `crs_chien_forney` passed on earlier RTL, before
     errors-and-erasures decoding changed them or the shared package, and
     without the clear-to-Q arcs timed. They were not laid out again for lack
     of time.
