@@ -78,7 +78,8 @@ module crs_chase_chk
     // winner stage
     input logic [1:0] result_count_q,
     input logic       result_push,
-    input logic [1:0] forney_markers_q,
+    input logic       errata_enter,
+    input logic       errata_read_done,
     input logic       winner_solved,
     input logic       winner_products,
     input logic       winner_solving,
@@ -269,21 +270,36 @@ module crs_chase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       bm_done |-> (2'(filled_q[0]) + 2'(filled_q[1]) < reserved_q));
 
-  // winner stage: two results at most wait for the check, and a winner's locator is
-  // replaced only when the error-value pipeline holds no codeword
+  // winner stage: two results at most wait for the check, the walk takes its locator from the
+  // solver only after the previous walk has ended, and a winner's evaluator and errata locator
+  // replace the single copy only when no position in the error-value pipeline has a Horner
+  // stage left to read it. A position enters with errata_enter and has read both polynomials
+  // for the last time in the cycle before it shows errata_read_done. The new copy is seen from
+  // the cycle after winner_products, so no position may be reading then.
+  logic [5:0] errata_reading_q;
+  logic [5:0] errata_reading;
+
+  assign errata_reading = errata_reading_q + 6'(errata_enter) - 6'(errata_read_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      errata_reading_q <= '0;
+    end else begin
+      errata_reading_q <= errata_reading;
+    end
+  end
+
   result_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       result_push |-> (result_count_q < 2'd2));
 
-  // the walk takes its locator from the solver, and the picks take the evaluator and errata
-  // locator from the products that follow it
   locator_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      winner_solved |-> winner_solving && (forney_markers_q == '0));
+      winner_solved |-> winner_solving);
 
   products_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      winner_products |-> (forney_markers_q == '0));
+      winner_products |=> (errata_reading == '0));
 
   // cover points
   function automatic logic tie(input logic [CandW-1:0] first, input logic [CandW-1:0] second);
@@ -399,7 +415,8 @@ bind crs_chase crs_chase_chk #(
     .bm_done                     (u_lanes.bm_done),
     .result_count_q              (u_win.results),
     .result_push                 (u_win.value_marker),
-    .forney_markers_q            (u_win.forney_markers_q),
+    .errata_enter                (u_win.event_valid_q),
+    .errata_read_done            (u_win.u_forney.last_token.valid),
     .winner_solved               (u_win.solved),
     .winner_products             (u_win.products_done),
     .winner_solving              (u_win.state_q == 2'd1),

@@ -100,7 +100,6 @@ module crs_chase_win
 
   state_e            state_q;
   logic   [CntW-1:0] front_cnt_q;
-  logic   [     1:0] forney_markers_q;
   logic   [     1:0] results;
   logic              start;
   logic              resolve;
@@ -112,14 +111,16 @@ module crs_chase_win
   logic   [     1:0] open_q;
   logic              taken;
 
-  // A winner is solved once the previous one has left the errata pipeline, which frees its
-  // polynomials, and at most two codewords are past their marker and not yet merged. The
-  // check counts its results only from their arrival, so the markers still inside the errata
-  // pipeline are counted here as well. A marker spends one cycle in event_marker_q before the
-  // pipeline count sees it, so that cycle blocks a start too.
+  // A winner is solved as soon as the previous walk has ended, while at most two codewords are
+  // past their marker and not yet merged. The check counts its results only from their
+  // arrival, so the codewords whose marker is still inside the errata pipeline are counted
+  // here as well. The new Omega' and Psi' replace the single copy that the errata pipeline
+  // reads only after the solver, which alone takes more than PAR cycles, and both products,
+  // while the last position of the previous walk reads them in its last Horner stage at most
+  // TLimit + 1 cycles after the walk ends, so no position reads those of another codeword.
   assign out_front_slot = front_cnt_q[CtxW-1:0];
-  assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) && !event_marker_q &&
-      (forney_markers_q == '0) && (open_q != 2'd2) && (results != 2'd2);
+  assign start = (state_q == FRONT_IDLE) && (front_cnt_q != in_lane_cnt) &&
+      (open_q != 2'd2) && (results != 2'd2);
   assign resolve = start && in_ok;
   assign skip = start && !in_ok;
 
@@ -552,14 +553,12 @@ module crs_chase_win
       .out_zero_q  (value_zero)
   );
 
-  // markers inside the errata pipeline, and codewords from their marker to their merge
+  // codewords from their marker to their merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forney_markers_q <= '0;
-      open_q           <= '0;
+      open_q <= '0;
     end else begin
-      forney_markers_q <= forney_markers_q + 2'(event_marker_q) - 2'(value_marker);
-      open_q           <= open_q + 2'(marker) - 2'(taken);
+      open_q <= open_q + 2'(marker) - 2'(taken);
     end
   end
 
