@@ -260,9 +260,15 @@ position never occurs in a winner, because the pattern without that flip
 reaches the same word with an equal or lower score and a lower index, but the
 lanes score it correctly. Positions
 whose net change is zero are left out of the descriptor, and the others are
-listed in position order. Up to two codewords wait for their check result, and
-the winner of the next codeword is solved as soon as the previous one has left
-the error-value pipeline, which releases the single copy of Omega' and Psi'.
+listed in position order. Up to two codewords wait for their check result.
+
+The winner of the next codeword is solved as soon as the walk of the previous
+one has ended, while its last positions are still in the error-value pipeline.
+Omega' and Psi' are held in a single copy, which the Horner stages read. The
+last position of a walk leaves those stages at most ``PAR``/2 + 1 cycles after
+the walk ends, and the new products are stored only after the solver, which
+alone takes more than ``PAR`` cycles, and both products, so a position never
+reads the polynomials of another codeword.
 
 Merge
 ~~~~~
@@ -479,19 +485,19 @@ accepts a merge.
      - 118
      - 164
      - 377
-     - 535
+     - 524
      - 981
    * - 2
      - 110
      - 172
      - 447
-     - 617
+     - 595
      - 980
    * - 3
      - 117
      - 180
      - 518
-     - 671
+     - 666
      - 981
 
 .. list-table:: Four failing codewords of one 4-way block, large build, n = 768 (``make test``)
@@ -513,19 +519,19 @@ accepts a merge.
      - 218
      - 302
      - 477
-     - 638
+     - 619
      - 935
    * - 2
      - 219
      - 302
      - 563
-     - 716
+     - 706
      - 935
    * - 3
      - 220
      - 302
      - 649
-     - 794
+     - 792
      - 935
 
 .. list-table:: Four failing codewords with erasures (rho 28 and 29) of one 4-way block, large build, n = 768, t = 16, eta = 5 (``make test``)
@@ -609,8 +615,10 @@ entry and only when no merge is outstanding, one answered merge per finished
 context, read data at most every other cycle, a start mark on every start row
 read, a lane pass only over a ready context that no copy is writing, the solver
 lanes in lockstep with a reserved slot for every result, at most two codewords
-waiting for the check, and a winner's locator replaced only when the
-error-value pipeline is empty. Its cover points include a rescue of a codeword
-that uses its erasures and a lane that rejects a candidate for a root on an
-erased offset. ``crs_lrs_select_chk`` asserts the fixed latency
+waiting for the check, a winner's locator taken only after the previous walk
+has ended, and a winner's Omega' and Psi' stored only when no position in the
+error-value pipeline has a Horner stage left to read. Its cover points include
+a rescue of a codeword that uses its erasures, a lane that rejects a candidate
+for a root on an erased offset, and a winner solved while positions of the
+previous walk are still in the error-value pipeline. ``crs_lrs_select_chk`` asserts the fixed latency
 of a block's first list, the list order and the list bounds.

@@ -80,6 +80,7 @@ module crs_chase_chk
     input logic       result_push,
     input logic       errata_enter,
     input logic       errata_read_done,
+    input logic       winner_resolve,
     input logic       winner_solved,
     input logic       winner_products,
     input logic       winner_solving,
@@ -345,6 +346,10 @@ module crs_chase_chk
       hard_valid_s1 && alloc && (hard_ilv_s1 == ILV_W'(2)) && (hard_slot_s1 == SLOT_W'(3)) &&
       (block_taken_before == (SLOT_W + 1)'(3)));
 
+  cp_winner_behind_errata :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      winner_resolve && (errata_reading != '0));
+
   cp_rescue_with_erasures :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chase_queue_merge_valid_q && chase_queue_merge_rescued_q && chase_queue_merge_ers_used_q);
@@ -417,6 +422,7 @@ bind crs_chase crs_chase_chk #(
     .result_push                 (u_win.value_marker),
     .errata_enter                (u_win.event_valid_q),
     .errata_read_done            (u_win.u_forney.last_token.valid),
+    .winner_resolve              (u_win.resolve),
     .winner_solved               (u_win.solved),
     .winner_products             (u_win.products_done),
     .winner_solving              (u_win.state_q == 2'd1),

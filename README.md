@@ -172,7 +172,7 @@ from Verilator's random initial state with seed 1, and
 | input stalls and release latency on the large build with interleaving, random switches among I = 1, 2 and 4 with different n, t and eta, back to back at full rate with split beats | no stall, every beat and block end exactly 1,024 cycles | 0 cycles without tready over 1,055 back-to-back beats, 40 blocks and 24 commits; every beat and all 40 block ends at 1,024 cycles (small build: 983 beats, 40 blocks, the same) | `make test` (`test_top_interleave.py`, `test_large_target1_switches`) |
 | commit taking effect with I changing | within two block times | receive worst 0.94 block times (small build 0.88); transmit at full rate 0.45 (small 0.97); transmit under backpressure 0.71 without the cycles in which `m_axis_tx_tready` held the output (small 0.90), 1.07 with them (small 1.29); the transmit side idle, busy and under backpressure | `make test` (`test_*_commit_latency` of `test_top_interleave.py`) |
 | Chase RTL against the model at I = 2 and 4 | every model rescue reproduced, bit for bit | four failing codewords in one 4-way block (n = 768 large, n = 255 small) and two plus two across two 2-way blocks: no mismatch on either build | `make test` (`test_*_chase` of `test_top_interleave.py`) |
-| last Chase merge of four failures in one 4-way block (eta = 5, t = 16, n = 768), after the block's last input beat | before the block's lock (935 cycles) | 781 cycles (merges at 522, 618, 714, 781); small build, 4 × 255: 681 | `make test` (`test_chase_engine.py`, `block_budget`) |
+| last Chase merge of four failures in one 4-way block (eta = 5, t = 16, n = 768), after the block's last input beat | before the block's lock (935 cycles) | 792 cycles (merges at 532, 619, 706, 792); small build, 4 × 255: 723 | `make test` (`test_chase_engine.py`, `block_budget`) |
 | line bursts with interleaving | I·t symbols corrected by the hard path, I·t + 1 flagged or rescued as the model says | 12 bursts per build, every I·t burst corrected; of the codewords given t + 1 errors, 2 flagged and 4 rescued, as the model | `make test` (`test_*_line_bursts`) |
 | input stalls and release latency on the large build with marked bursts in most codewords, random switches among `ers_max`, t and I, back to back at full rate with split beats | no stall, every beat and block end exactly 1,024 cycles, every codeword as the model | no cycle without tready and every beat and block end at 1,024 cycles over 40 blocks and 24 commits; 51 codewords used their erasures and 1 dropped them, every codeword within 2nu + rho <= 2t corrected and all as the model (small build: 60 blocks, 56 used, 1 dropped, the same) | `make test` (`test_top_erasure.py`, `test_*_target1_erasures`) |
 | Chase RTL against the model on hard failures with erasures (2nu + rho > 2t), at I = 1 in bursts of four and at I = 4 with four in one block | every model rescue reproduced, bit for bit | 19 of 19 failing codewords rescued by the model on each build, every one reproduced; no mismatch | `make test` (`test_*_target2_erasures`) |
