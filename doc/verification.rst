@@ -680,7 +680,8 @@ to the model, and compares ``eop_ers`` and ``mark_err`` of every output beat
 with it, as it does every other field. The erasure tests also read
 ``CNT_ERS`` and ``CNT_ERS_DROP`` with the other counters and ``IRQ_STATUS``
 after every case, and enable the marker interrupt, so the ``irq`` pin is
-compared as well. Each case below runs on both fields.
+compared as well. Each case below runs on both fields, except
+``block_lock_erasures``, which runs on the large one only.
 
 .. list-table::
    :header-rows: 1
@@ -700,6 +701,16 @@ compared as well. Each case below runs on both fields.
        each run followed by 124 codewords that decode. The marked symbols
        have confidence 0, so a list that holds them is caught. Every rescue
        of the model must be released bit for bit and within the window.
+   * - ``block_lock_erasures``
+     - The four codewords of one 4-way block (n = 768, t = 16, eta = 5)
+       each take ρ = 28 or 29 from one marked line burst of 4ρ symbols,
+       ⌊(2t − ρ)/2⌋ unmarked errors with every bit at confidence 3 and one
+       to five weak unmarked errors. Each codeword is drawn until its hard
+       decode fails and the model's Chase rules rescue it. Four such blocks,
+       each followed by 32 blocks that decode, must give 16 codewords
+       released with ``rescued`` and without ``timeout``, equal to the
+       model's words, which holds only when the block's last merge arrives
+       before its entries are fetched.
    * - ``hard_corners``
      - ρ = 2t alone, 2ν + ρ = 2t as 32 + 0, 30 + 1 and 20 + 3 (t = 13), also
        against reedsolo's erasure decoder, 2ν + ρ = 2t + 1, line bursts of

@@ -53,6 +53,7 @@ SECONDS = {
     "test_top_chase.py::test_large_target_1023": 30,
     "test_top_chase.py::test_large_corners": 30,
     "test_top_erasure.py::test_large_target2_erasures": 20,
+    "test_top_erasure.py::test_large_block_lock_erasures": 20,
     "test_top_erasure.py::test_large_target1_erasures": 10,
     "test_top_erasure.py::test_small_target2_erasures": 15,
     "test_top_erasure.py::test_small_target1_erasures": 8,

@@ -71,6 +71,10 @@ def test_large_ers_max_zero():
     run("large", "ers_max_zero")
 
 
+def test_large_block_lock_erasures():
+    run("large", "block_lock_erasures")
+
+
 def test_small_target1_erasures():
     run("small", "target1_erasures")
 

@@ -4,6 +4,7 @@ import cocotb
 import numpy as np
 import reedsolo
 from cocotb.triggers import ClockCycles
+from crs_model.erasure import decode_codeword
 from crs_model.header_bench import TARGET, header_words
 from crs_model.header_codes import header_code, join_levels
 from crs_model.profile import interleave
@@ -266,6 +267,111 @@ async def target2_erasures(dut):
                 f"{describe(report)}: the list holds marked symbols"
     bench.log.info(f"{rescued} of {total} codewords that failed with their erasures rescued by the model")
     assert total >= 16 and rescued >= total * 3 // 4
+
+
+def lock_codeword(coder, profile, first, rho):
+    """A codeword with symbols first to first + rho - 1 marked, (2t - rho) // 2 unmarked errors
+    with every bit at confidence 3 and one to five weak unmarked errors. It is drawn again until
+    its hard decode fails and the model's Chase rules give back the sent word."""
+    build, rng, code = coder.build, coder.rng, coder.code(profile)
+    marks = [int(first <= j < first + rho) for j in range(profile.n)]
+    free = [j for j in range(profile.n) if not marks[j]]
+    nu = (2 * profile.t - rho) // 2
+    while True:
+        word = coder.codeword(profile)
+        received = list(word)
+        levels = [coder.levels(s, rng.choice((2, 3))) for s in word]
+        for j in range(first, first + rho):
+            received[j] ^= rng.randrange(1, build.order)
+            levels[j] = coder.levels(received[j], 0)
+        picks = rng.sample(free, nu + rng.randint(1, 5))
+        for j in picks[:nu]:
+            received[j] ^= rng.randrange(1, build.order)
+            levels[j] = coder.levels(received[j], 3)
+        for j in picks[nu:]:
+            bit = rng.randrange(build.m)
+            received[j] ^= 1 << bit
+            levels[j] = weak_levels(coder, received[j], bit)
+        member = decode_codeword(code, profile, received, [v for per in levels for v in per], marks,
+                                 profile.ers_max)
+        if member["chase"] is not None and member["status"]["rescued"] and member["released"] == word:
+            return word, received, levels
+
+
+def lock_block(plan, rho):
+    """A block whose codewords all fail with rho erasures from one marked line burst of I·rho
+    symbols, each rescued by the model's Chase rules."""
+    coder = plan.coder
+    profile = plan.adopted(plan.index) or plan.profile
+    depth = profile.depth
+    start = coder.rng.randrange(0, profile.span - depth * rho + 1)
+    burst = list(range(start, start + depth * rho))
+    words, sent, levels = [], [], []
+    for c in range(depth):
+        first = -(-(start - c) // depth)
+        word, received, level = lock_codeword(coder, profile, first, rho)
+        words.append(word)
+        sent.append(received)
+        levels.append(level)
+    record = plan.block(words=words, sent=sent, levels=levels)
+    record["marks"] = burst
+    mark_symbols(plan, [record["symbol"] + q for q in burst])
+    return record
+
+
+@cocotb.test()
+async def block_lock_erasures(dut):
+    """Four failures with rho of 28 or 29 in one 4-way block (n 768, t 16, eta 5), each rescued
+    by the model, then 32 blocks that decode, four times. Every rescue must be released before
+    the block's entries are fetched."""
+    bench, registers, coder = await setup(dut, seed_for(2110), 30000)
+    build, rng = bench.build, bench.rng
+    await enable_irq(registers)
+    t = 16
+    profile = ers_profile(build, rng, 1, ilv=2, n=768, t=t, eta=5, soft_en=1, ers_max=2 * t)
+    plan = Plan(bench, coder, build.reset_profile)
+    plan.commit(profile, 8)
+    plan.idle(4)
+    failing = []
+    for run in range(4):
+        rho = 28 + run % 2
+        failing.append((rho, lock_block(plan, rho)))
+        for _ in range(32):
+            plan.block(errors=[rng.randint(0, 8) for _ in range(4)])
+    plan.filler()
+    await plan.run(registers)
+    await settle_and_read(bench, registers, extra=regs.ERS_COUNTERS)
+    plan.check_edges()
+    accepted, released, latency, low = latency_figures(bench, plan)
+    assert not low, f"s_axis_rx_tready low at edges {low[:5]}"
+    assert len(released) == len(accepted) and set(latency) == {LATENCY}, \
+        f"latencies {sorted(set(latency))[:5]} over {len(accepted)} beats"
+
+    # status of the failing codewords as released
+    missed = []
+    for run, (_, record) in enumerate(failing):
+        _, status, _ = plan.released_block(record)
+        assert status is not None, f"failing block {run} at index {record['index']} not released"
+        missed += [f"block {run} codeword {c}: rescued {flags['rescued']} uncorr {flags['uncorr']} "
+                   f"timeout {flags['timeout']}" for c, flags in enumerate(status)
+                   if not flags["rescued"] or flags["uncorr"] or flags["timeout"]]
+    assert not missed, f"{len(missed)} failing codewords not rescued: " + "; ".join(missed)
+    board = await finish(bench, registers, coder)
+
+    # rescues of the model and the words released
+    rescued = 0
+    for run, (rho, record) in enumerate(failing):
+        words, status, _ = plan.released_block(record)
+        for c in range(record["depth"]):
+            report = report_of(board, plan, record, c)
+            assert report["ers_used"] and report["plan"].rho == rho, describe(report)
+            assert report["chase"] is not None, f"hard decode of {describe(report)} did not fail"
+            flips = bin(report["chase"].pattern).count("1")
+            bench.log.info(f"block {run}: {describe(report)}, {flips} flips")
+            if report["rescued"] and report["released"] == record["words"][c] and status[c]["rescued"] \
+                    and words[c] == report["released"]:
+                rescued += 1
+    assert rescued == 16, f"{rescued} of 16 failing codewords released as the model rescues them"
 
 
 # hard path corners
