@@ -177,6 +177,7 @@ from Verilator's random initial state with seed 1, and
 | input stalls and release latency on the large build with marked bursts in most codewords, random switches among `ers_max`, t and I, back to back at full rate with split beats | no stall, every beat and block end exactly 1,024 cycles, every codeword as the model | no cycle without tready and every beat and block end at 1,024 cycles over 40 blocks and 24 commits; 51 codewords used their erasures and 1 dropped them, every codeword within 2nu + rho <= 2t corrected and all as the model (small build: 60 blocks, 56 used, 1 dropped, the same) | `make test` (`test_top_erasure.py`, `test_*_target1_erasures`) |
 | Chase RTL against the model on hard failures with erasures (2nu + rho > 2t), at I = 1 in bursts of four and at I = 4 with four in one block | every model rescue reproduced, bit for bit | 19 of 19 failing codewords rescued by the model on each build, every one reproduced; no mismatch | `make test` (`test_*_target2_erasures`) |
 | last Chase merge of four failures with erasures in one 4-way block (eta = 5, t = 16, n = 768, rho 28 and 29), after the block's last input beat | before the block's lock (935 cycles) | 836 cycles (merges at 548, 646, 740, 836); small build: 787 | `make test` (`test_chase_engine.py`, `erasure_budget`) |
+| four failures with erasures (rho 28 or 29, t = 16, eta = 5, n = 768) in one 4-way block, four such blocks each followed by 32 blocks that decode, at the top level | every codeword rescued as the model gives it, none released with `timeout` | 16 of 16 rescued and equal to the model's words, every beat at 1,024 cycles (large build only) | `make test` (`test_top_erasure.py`, `test_large_block_lock_erasures`) |
 | hard result of a codeword after its block's end row, with up to 2t errata positions | at most about 280 cycles | worst 300 cycles on the large build (mixed-depth blocks back to back, t errors each), 289 for 4-way blocks with 2t errata positions each, 265 to 269 for single codewords; small build worst 283 | `make test` (`test_chien_forney_large.py`, `test_chien_forney_small.py`) |
 | hard decoding with erasures | every codeword with 2nu + rho <= 2t corrected, as the model and reedsolo say | rho = 2t alone, 2nu + rho = 2t at several splits (30 + 1, 20 + 3 on the large build), 2t + 1, marked line bursts of I·2t at I = 1, 2 and 4, correct marked symbols, erasures on parity symbols and on symbols 0 and n − 1, rho = `ers_max` + 1 and five runs dropped, and the last-Forney-syndrome-zero case, all as the model on both builds | `make test` (`test_*_hard_corners`) |
 | header model against exact ML, 20,000 (15,9) words at 4.0 dB | at least 97% | 98.39%, 322 misses listed by the run | `make header-target` |
