@@ -510,7 +510,12 @@ The units alone were timed without the clear-to-Q arcs, because
 linked ``crs_chase``, ``crs_hdr_dec`` and block were timed with them and with
 the exceptions of section Constraints.
 
-.. list-table:: ``make synth`` on commit 7842aff
+The winner stage of ``crs_chase`` changed after that run, and the unit was
+synthesized again on commit 7c2a29e with its lanes linked and the clear-to-Q
+arcs timed (``make -C syn unit-crs_chase_lane unit-crs_chase``). Its row
+below is from that run. The block's link was not run again after the change.
+
+.. list-table:: ``make synth`` on commit 7842aff (``crs_chase`` on 7c2a29e)
    :header-rows: 1
 
    * - Top
@@ -598,11 +603,11 @@ the exceptions of section Constraints.
      - +830
      - +951
    * - ``crs_chase``
-     - 1,161,128
-     - 151,581
+     - 1,157,421
+     - 150,651
      - 0
-     - +813
-     - +813
+     - +741
+     - +741
    * - ``crs_hdr_dec``
      - 1,267,183
      - 133,363
@@ -1597,6 +1602,19 @@ cores), and peak memory is the largest of any step.
      - 89
      - 12.6
      - own flop
+   * - ``crs_chase`` (winner solved as the previous walk ends)
+     - ``BEAT_SYMS`` 4, ``N_MAX`` 63, ``ETA_MAX`` 1, ``LANES`` 1, ``PAR`` 4,
+       ``FIFO_DEPTH`` 2, ``CONTEXTS`` 2
+     - 7c2a29e
+     - 46,088
+     - 47,437
+     - +721 / +1,267
+     - +52 / +14
+     - 0
+     - yes
+     - 77
+     - 12.8
+     - own flop
    * - ``crs_regs`` (second attempt)
      - ``BEAT_SYMS`` 48, ``N_MAX`` 1023, ``ETA_MAX`` 5, ``GF_M`` 10, ``HDR_ROWS`` 18, ``HDR_BITS`` 32, ``HDR_SEQS`` 2
      - 7842aff
@@ -1700,7 +1718,10 @@ pnr-recheck-<unit>`` under the current constraints. The sign-off at the end of
 each run still timed the paths from the unit's ``rst_n`` port through the
 clear arcs, which are now false paths, and its worst setup paths were of that
 kind: +235 ps for ``crs_syndrome`` and −58 ps on 19 endpoints for
-``crs_chase`` at WC. Hold is the same in both timings. The runs of
+``crs_chase`` at WC. Hold is the same in both timings. The second run of
+``crs_chase``, on 7c2a29e, lays out the current winner stage, whose solve
+starts as soon as the previous walk ends, and its own sign-off used the
+current constraints. The runs of
 ``crs_regs``, ``crs_ers_queue``, ``crs_erasure``, ``crs_key_equation`` and
 ``crs_hdr_dec`` started with the current constraints. The worst setup path of ``crs_hdr_dec``
 lies inside its Fano context, from ``prev_q`` to the threshold ``thr_q``

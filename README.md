@@ -191,7 +191,7 @@ from Verilator's random initial state with seed 1, and
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
 | `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | on commit 46ad5e6, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=5`, on eight cores shared with two layouts and a synthesis: 33 minutes in all, of it 1,338 s test (455 passed), the rest `make venv`, `make lint-elab`, coverage, formal (7 of 7) and mutants (68 rows); on an earlier suite (302 tests, 56 mutant rows) with two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`): 53 minutes, of it 2,415 s test. The current suite has not been timed on two cores | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
-| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit and the linked block meet it on commit 7842aff, the current RTL: block 4,537,078 cells and 19 macros, +175 ps (`crs_regs`, a counter read to `apb_prdata`), +322 ps register to register (`crs_hdr_dec`); paths through the reset edge copies +746 ps or more; the units alone timed without the clear-to-Q arcs, the linked `crs_chase`, `crs_hdr_dec` and block with them | `make synth` (with `crs_lrs_select`, `crs_hdr_dec` and the block's link run again alone, implementation document, section Current RTL) |
+| unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit and the linked block meet it on commit 7842aff. `crs_chase`, whose winner stage has changed since, meets it again on 7c2a29e, the current RTL (+741 ps, lanes linked), and the block's link was not run again after that change. Block on 7842aff: 4,537,078 cells and 19 macros, +175 ps (`crs_regs`, a counter read to `apb_prdata`), +322 ps register to register (`crs_hdr_dec`); paths through the reset edge copies +746 ps or more; the units alone timed without the clear-to-Q arcs, the linked `crs_chase`, `crs_hdr_dec` and block with them | `make synth` (with `crs_lrs_select`, `crs_hdr_dec` and the block's link run again alone, implementation document, section Current RTL) |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
 (`make -C syn pnr-<unit>`), with the ports timed against one of the unit's own
@@ -204,7 +204,7 @@ ones included.
 | unit | layout parameters | RTL commit | cells after synthesis / routing | setup WC / BC | hold WC / BC | DRC | run time, peak memory | result |
 |---|---|---|---|---|---|---|---|---|
 | `crs_syndrome` | `BEAT_SYMS` 4, `PAR` 8 (t = 4), `CTX_W` 67 | 7842aff | 19,571 / 20,538 | +657 / +1,218 ps | +61 / +10 ps | 0 | 49 min, 6.0 GB | passes |
-| `crs_chase` | flat, one lane, `BEAT_SYMS` 4, `N_MAX` 63, `ETA_MAX` 1, `PAR` 4 (t = 2), two contexts | 7842aff | 45,917 / 47,251 | +766 / +1,274 ps | +51 / +11 ps | 0 | 89 min, 12.6 GB | passes |
+| `crs_chase` | flat, one lane, `BEAT_SYMS` 4, `N_MAX` 63, `ETA_MAX` 1, `PAR` 4 (t = 2), two contexts | 7c2a29e | 46,088 / 47,437 | +721 / +1,267 ps | +52 / +14 ps | 0 | 77 min, 12.8 GB | passes |
 | `crs_regs` | banks of 18 rows of 32 bits, two sequences a bank | 7842aff | 20,572 / 30,539 | +69 / +686 ps | +59 / +6 ps | 0 | 65 min, 7.2 GB | passes |
 | `crs_ers_queue` | full size | 7842aff | 7,229 / 11,368 | +982 / +1,335 ps | +66 / +13 ps | 0 | 16 min, 3.2 GB | passes |
 | `crs_key_equation` | full size | 7842aff | 19,117 / 26,442 | +876 / +1,241 ps | +84 / +16 ps | 0 | 39 min, 6.8 GB | passes |
@@ -220,11 +220,11 @@ ones included.
 | `crs_soft_queue` | `CORR_LIMIT` 4 | none | none | none | none | none | none | not laid out on the current RTL |
 | `crs_hdr_ctx` | `BITS` 80 | 7075dfc | 21,153 / none | +147 ps estimated after global routing | +20.2 ps estimated after global routing | 926 violations when stopped | none | not routed, detailed routing stopped three times |
 
-Only the rows on commit 7842aff time the clear-to-Q arcs. The layouts of the
-earlier rows were signed off without them, and their databases are not kept.
-The setup figures of `crs_syndrome` and `crs_chase` are those of
-`make -C syn pnr-recheck-<unit>` under the current constraints, because the
-sign-off at the end of those runs still timed the paths from the unit's
+Only the rows on commits 7842aff and 7c2a29e time the clear-to-Q arcs. The
+layouts of the earlier rows were signed off without them, and their databases
+are not kept. The setup figures of `crs_syndrome` are those of
+`make -C syn pnr-recheck-crs_syndrome` under the current constraints, because
+the sign-off at the end of that run still timed the paths from the unit's
 `rst_n` port through the clear arcs, which are false paths now (section
 Constraints of the implementation document).
 
