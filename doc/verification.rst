@@ -873,10 +873,10 @@ bound checkers, and ``make coverage`` fails when any of them has no hit.
      - a Chase result dropped because its entry was fetched first
 
 Over one complete ``make test`` with errors-and-erasures decoding linked in,
-4,949 of 4,959 lines (99.8 %) and 5,900 of 5,950 branch arms (99.2 %) were
+4,947 of 4,957 lines (99.8 %) and 5,898 of 5,948 branch arms (99.2 %) were
 covered, and every unit is above 90 % of both. The lowest are
 ``crs_chien_forney`` (97.7 % of lines), ``crs_hdr_search`` (95.5 % of
-branches) and ``crs_bm`` (96.8 % of branches). All 63 cover points of the
+branches) and ``crs_bm`` (96.8 % of branches). All 64 cover points of the
 bound checkers were hit, the rarest ``cp_reset_full_queue`` once,
 ``cp_t_plus_one_errors`` and ``cp_block_longest_span`` three times each, and
 of those added with erasures ``cp_root_on_erasure`` eight times

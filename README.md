@@ -186,11 +186,11 @@ from Verilator's random initial state with seed 1, and
 | soft overload, a hard failure in every payload codeword (runs of 64 and 24, n = 11·W, t = 16) with a full-budget header after each | the first four failures after an idle engine as the model, every other failure as the model or timed out, none wrong, every header exactly as the model, counters equal to the model's | large: 88 failures, 9 rescued, 4 uncorrectable, 75 timeouts, 5 of 221 headers decoded; small: 88, 11, 5, 72, 5 of 221; no mismatch | `make test` (`test_top_chase.py`, `test_*_overload`) |
 | formal proofs of queue entries, exact delay, search limits and profile handoff | every proof passes | 7 of 7, all unbounded (k-induction), 84 s with eight jobs | `make formal` |
 | mutants | 30, each killed, proved equivalent or (at most two) waived | 68 rows: 24 of the first draw (six left when their lines were removed), 12 drawn over the interleaving lines, 10 over the register, front-end and first erasure-unit lines of an earlier release, 10 over the four erasure units added after them (M62 left because it does not build, and M63 drawn in its place) and 12 over the lines that linked errors-and-erasures decoding into the block (M64 to M75). 61 killed, 6 proved equivalent (M06, M35 and M63 with eqy, M51, M56 and M75 with SBY), 1 waived (M72, a reset value of the winner pass that every later write covers, whose proof did not finish in 15 minutes), none surviving. All 68 rows were run on the current RTL; of the proofs, those of M06, M63 and M75 were run on it, that of M35 was stopped unfinished and those of M51 and M56 were not run again | `make mutants`, `make mutant-proofs` (rows and proofs run alone by `dv/mutants/run.py` and `dv/mutants/prove.py` with their ids) |
-| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,949 of 4,959 lines (99.8%) and 5,900 of 5,950 branches (99.2%); lowest `crs_chien_forney` for lines (97.7%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
-| cover points of the bound checkers | each hit at least once | 63 of 63 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3); of the erasure cover points `cp_root_on_erasure` (8) and `cp_ers_timeout` (9) | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level tests | at least 90% of lines and of branches in every unit, after the listed exclusions | 4,947 of 4,957 lines (99.8%) and 5,898 of 5,948 branches (99.2%); lowest `crs_chien_forney` for lines (97.7%) and `crs_hdr_search` for branches (95.5%) | `make coverage` |
+| cover points of the bound checkers | each hit at least once | 64 of 64 hit, fewest `cp_reset_full_queue` (1), `cp_t_plus_one_errors` (3) and `cp_block_longest_span` (3); of the erasure cover points `cp_root_on_erasure` (8) and `cp_ers_timeout` (9) | `make coverage` |
 | reduced build's netlist (306,434 cells) from X in Icarus | every control output known after reset | all seven known (`s_axis_rx_tready`, `s_axis_tx_tready`, `apb_pready` 1, the others 0), 63 s, 3.2 GB | `make gates-reset` |
 | reduced build's netlist against the model in Verilator | hard decodes with corrections, one Chase rescue and one header decode as the model | 10 payload codewords, the rescue and the header equal to the model, 55 minutes and 6.0 GB with cell models from the Liberty files | `make gates-test` |
-| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | on commit 46ad5e6, a fresh clone with `CI=true`, an empty `HOME` and `JOBS=5`, on eight cores shared with two layouts and a synthesis: 33 minutes in all, of it 1,338 s test (455 passed), the rest `make venv`, `make lint-elab`, coverage, formal (7 of 7) and mutants (68 rows); on an earlier suite (302 tests, 56 mutant rows) with two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`): 53 minutes, of it 2,415 s test. The current suite has not been timed on two cores | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
+| `bash .ci/run` wall time | about 30 minutes on eight cores, well inside 120 minutes on two | on commit 696cfa5, a fresh clone with `CI=true`, an empty `HOME` and `JOBS` at its default of eight, with no other job on the machine: 21 minutes in all, of it 660 s test (456 passed), the rest `make venv`, `make lint-elab`, coverage, formal (7 of 7) and mutants (68 rows); on an earlier suite (302 tests, 56 mutant rows) with two cores kept free of other jobs (`taskset -c 0,1`, `JOBS=2`): 53 minutes, of it 2,415 s test. The current suite has not been timed on two cores | `bash .ci/run` steps (`make lint-elab`, `test`, `coverage`, `formal`, `mutants`) |
 | unit and block timing at 480 MHz, WC corner after synthesis | no negative slack | every unit and the linked block meet it on commit 7842aff. `crs_chase`, whose winner stage has changed since, meets it again on 7c2a29e, the current RTL (+741 ps, lanes linked), and the block's link was not run again after that change. Block on 7842aff: 4,537,078 cells and 19 macros, +175 ps (`crs_regs`, a counter read to `apb_prdata`), +322 ps register to register (`crs_hdr_dec`); paths through the reset edge copies +746 ps or more; the units alone timed without the clear-to-Q arcs, the linked `crs_chase`, `crs_hdr_dec` and block with them | `make synth` (with `crs_lrs_select`, `crs_hdr_dec` and the block's link run again alone, implementation document, section Current RTL) |
 
 Layout of single units on ASAP7 at 480 MHz, from `make pnr`
